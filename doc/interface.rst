@@ -1,0 +1,431 @@
+..
+   ==========================================================================
+   interface.rst : ports, formats and registers of Lullaby-LSTM
+   ==========================================================================
+
+=========================================
+Lullaby-LSTM interface specification
+=========================================
+
+Lullaby-LSTM takes hits from 32 straw layers, matches them against 64 programmable
+roads and scores every matched road with an 8-unit LSTM. One decision word leaves
+the block for every accepted candidate. This document gives everything that is
+seen at the ports and registers. The internal design is in the architecture
+description.
+
+1. Builds
+=========
+
+Both builds have the same ports and registers. They differ in the configuration
+struct ``lul_pkg::lul_cfg_t``, as the following table shows.
+
+=====================  ================  ================
+Field                  Barrel            End-cap
+=====================  ================  ================
+``copies``             2                 1
+``layers``             32                32
+``roads``              64                64
+``queue_depth``        16                16
+``elastic_depth``      8                 8
+``output_depth``       4                 4
+``refresh_period``     64                64
+=====================  ================  ================
+
+The top level is ``lul_top #(.Cfg(lul_pkg::LulCfgBarrel))`` or
+``lul_top #(.Cfg(lul_pkg::LulCfgEndcap))``. Register BUILD reads the number of
+copies.
+
+2. Ports
+========
+
+The block has one clock and one reset. Every input is sampled on the rising edge
+of ``clk_i``. The ports are listed in the following table.
+
+=======================  =====  ==================  ==============================================
+Port                     Dir    Width               Function
+=======================  =====  ==================  ==============================================
+``clk_i``                in     1                   80 MHz clock
+``rst_ni``               in     1                   asynchronous reset, active low
+``bunch_reset_i``        in     1                   restarts the crossing counter at zero
+``layer_valid_i``        in     32                  a hit on the layer in this cycle
+``layer_hit_i``          in     32 x 32             hit of each layer (``lul_hit_t``)
+``decision_valid_o``     out    1                   decision word valid
+``decision_ready_i``     in     1                   link serializer takes the word
+``decision_o``           out    41                  decision word (``lul_decision_t``)
+``scl_i``                in     1                   I2C clock
+``sda_i``                in     1                   I2C data, as seen on the bus
+``sda_oe_o``             out    1                   drives SDA low when 1
+``i2c_address_sel_i``    in     3                   low bits of the 7-bit I2C address
+``alarm_o``              out    1                   any unmasked STATUS bit
+=======================  =====  ==================  ==============================================
+
+A hit may be presented on a layer in any cycle. The block never applies
+back-pressure to hits. A layer should carry at most one hit per crossing. Further
+hits of the same crossing are dropped as out of order.
+
+The decision port follows the valid/ready rule. ``decision_o`` is held stable
+while ``decision_valid_o`` is high and ``decision_ready_i`` is low, and the word is
+taken in a cycle in which both are high.
+
+3. Formats
+==========
+
+3.1 Hit
+-------
+
+A hit (``lul_hit_t``) has 32 bits, laid out in the following table.
+
+=========  =====  ==============================================
+Bits       Name   Meaning
+=========  =====  ==============================================
+[31:20]    cross  bunch crossing, 0 to orbit length - 1
+[19:12]    straw  straw index in the layer
+[11:7]     drift  drift time, 0 to 31
+[6:1]      tot    time over threshold, 0 to 63
+[0]        ht     high-threshold flag
+=========  =====  ==============================================
+
+3.2 Decision word
+-----------------
+
+A decision word (``lul_decision_t``) has 41 bits, laid out in the following table.
+
+=========  ================  ========================================================
+Bits       Name              Meaning
+=========  ================  ========================================================
+[11:0]     crossing          crossing of the event that made the candidate
+[17:12]    road              road index
+[23:18]    hit_count         matched layers of the road, 1 to 32
+[31:24]    score             head output, 0 to 255 (zero when uncorrectable or
+                             param_error is set, or input_error aborted the road)
+[32]       decision          score >= THRESHOLD (zero when the score is forced to zero)
+[33]       corrected         a step of the road was corrected by a vote
+[34]       uncorrectable     the results of a step differed and could not be voted
+[35]       param_error       a weight word of the road had a double-bit error
+[36]       input_error       a candidate header or record failed its parity check
+[37]       loss              a hit or a candidate was dropped since the previous word
+[38]       config_error      a configuration or road-table parity error is pending
+[39]       bank              parameter bank used by the road
+[40]       parity            makes the XOR of all 41 bits zero
+=========  ================  ========================================================
+
+The THRESHOLD used is the value committed when the road's head was computed.
+
+3.3 Number formats
+------------------
+
+All values are two's complement unless marked unsigned. RHE(v, s) divides an
+integer v by 2^s and rounds half to even: the result is floor(v / 2^s), plus one
+when the remainder is above 2^(s-1), or equal to it and floor(v / 2^s) is odd.
+The formats are given in the following table. Every computation below is exact in
+these formats, and RHE is the only rounding.
+
+==============  =======  ==========  ===============================================
+Quantity        Width    Fraction    Definition
+==============  =======  ==========  ===============================================
+x0              10       9           drift x 16
+x1              10       9           tot x 8
+x2              10       9           ht x 256
+x3              10       9           layer x 16
+h               10       9           hidden state, -512 to 511
+weight, bias    8        5           parameter byte, -128 to 127
+z               24       14          gate sum
+i, f, o         17 uns.  16          clip(z + 32768, 0, 65536)
+g               16       14          clip(z, -16384, 16384)
+c               12       10          cell state, -2048 to 2047
+score           8 uns.   8           head output
+==============  =======  ==========  ===============================================
+
+For gate q in (i, f, g, o) = (0, 1, 2, 3) and unit u in 0 to 7 the gate sum is
+
+   z[q][u] = bias[q][u] x 2^9 + sum over k = 0..3 of Wx[q][u][k] x x_k
+                              + sum over j = 0..7 of Wh[q][u][j] x h_j
+
+with h the hidden state of the previous step. The state update of unit u is
+
+   c'[u] = clip(RHE(f x c[u] x 16 + i x g, 20), -2048, 2047)
+
+   h'[u] = clip(RHE(o x clip(c'[u], -1024, 1024), 17), -512, 511)
+
+where i, f, g and o are the gates of unit u. The gates are exact hardsigmoid
+clip(z/4 + 1/2, 0, 1) and hardtanh clip(z, -1, 1) in their formats. h and c are
+zero before the first step of a road. One step is taken for each matched layer of
+the road, in ascending layer order, with x from that layer's hit and x3 from its
+layer number. After the last step the head computes
+
+   zh = head_bias x 2^9 + sum over j = 0..7 of Wh_head[j] x h_j
+
+   score = min(RHE(clip(zh + 32768, 0, 65536), 8), 255)
+
+and the decision is score >= THRESHOLD.
+
+4. Hit alignment
+================
+
+4.1 Crossing counter
+--------------------
+
+A crossing counter advances every second clock cycle, counts from 0 to
+ORBIT - 1 and wraps. A cycle with ``bunch_reset_i`` high sets the counter to 0 at
+its end. The first advance after it comes two cycles later. The reset is in phase
+when the counter was at ORBIT - 1 in that cycle. An out-of-phase reset flushes
+every elastic buffer, counts each flushed hit in FLUSH and DROP_L, sets the loss
+flag and sets the closed pointer to ORBIT - 1. A committed change of ORBIT has the
+same effect without counting. After reset the counter is 0 and the closed pointer
+is ORBIT - 1.
+
+4.2 Acceptance
+--------------
+
+The distance d(a, b) is (b - a) modulo ORBIT, in 0 to ORBIT - 1. The aligner keeps
+the closed pointer P, the last crossing it closed. Crossing N = P + 1 closes in the
+first cycle in which d(N, counter) is at least WINDOW and the road builder can take
+an event. So with WINDOW = 1 a crossing closes once the counter has moved past it.
+
+A hit with crossing c that arrives in a cycle is judged against P', which is N
+when crossing N closes in that cycle and P otherwise. The hit is dropped as
+
+- late, unless d(P', c) is between 1 and d(P', counter),
+- out of order, if its layer's buffer still holds hits after this cycle and c is
+  not after the crossing of the newest of them,
+- overflow, if its layer's buffer is full after this cycle's pop,
+
+in this order of precedence, and is stored otherwise. A hit that arrives in the
+cycle its crossing closes is therefore late. Each layer buffers 8 hits.
+
+4.3 Events
+----------
+
+At a close of crossing N every layer whose oldest hit holds N contributes that
+hit to the event. A buffered hit whose crossing is no longer in (N, counter] is
+discarded and counted in DISCARD. An event with fewer matched layers than
+max(MIN_HITS, 1) or that closes while ENABLE is 0 is discarded without counting.
+ENABLE is sampled at each close, so enabling and disabling act on whole crossings.
+
+Every dropped or discarded hit sets the loss flag and is counted in its layer's
+DROP_L and in the counter of its reason.
+
+5. Roads and candidates
+=======================
+
+A road-table entry holds a base straw (unsigned 8 bits), a slope (signed 8 bits,
+in 1/16 straw per layer), a half-width (4 bits, in straws) and an enable bit. The
+hit of layer l matches road r when the road is enabled and
+
+   | straw x 16 - (base x 16 + slope x l) | <= half_width x 16.
+
+A road becomes a candidate of the event when its matched layers number at least
+max(MIN_HITS, 1) and its matched high-threshold hits at least MIN_HT. The
+candidates of an event are taken in ascending road index. A hit can match several
+roads, and each such road is an independent candidate. MIN_HITS and MIN_HT are
+sampled when an event's scan starts, and a road-table entry written while a scan
+runs takes effect from the next event.
+
+The candidate pool holds 16 roads from acceptance until their decision words are
+queued. A candidate that finds the pool full is dropped, counted in CAND_OVERFLOW
+and sets the loss flag. Older candidates are never displaced. A pool entry freed
+in the same cycle is not seen by that candidate.
+
+Two roads are processed at a time, and a road's word can overtake that of an
+earlier candidate. The order of decision words is therefore free, and words are
+identified by crossing and road. Every accepted candidate gives exactly one word.
+
+6. Parameters
+=============
+
+6.1 Layout
+----------
+
+The 425 parameters are bytes in two banks. The host writes the shadow bank
+through the PARAM window of 464 bytes. Window byte a holds the following
+parameter.
+
+=================  ============================================================
+Window byte a      Parameter
+=================  ============================================================
+56u + 4k + q       for u = 0..7, k = 0..11, q = 0..3: weight of gate q of unit u
+                   on input k (k = 0..3 is x0..x3, k = 4..11 is h0..h7)
+56u + 48 + q       bias of gate q of unit u
+56u + 52 .. 55     unused
+448 + j            head weight of h_j, j = 0..7
+456                head bias
+457 .. 463         unused
+=================  ============================================================
+
+Unused bytes may hold any value and enter the CRC.
+
+6.2 Reload
+----------
+
+A reload (CONTROL.RELOAD) checks the shadow bank. It computes CRC-16/CCITT-FALSE
+(polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR) over the
+464 window bytes in address order and compares it with the committed CRC
+register. The check takes 64 cycles at most, with BANK.CHECK set. On a match the
+shadow bank becomes the active bank at once, BANK.VALID is set, and every road that
+starts afterwards uses it. Roads in flight finish on the bank they started with.
+On a mismatch nothing changes and STATUS.RELOAD_FAILED is set. A reload requested
+while a check runs or while the shadow bank is held is refused the same way.
+
+The former active bank is now the shadow bank. Host writes to it are refused, with
+NACK and STATUS.WRITE_REFUSED, while a road still holds it (BANK.HELD) and during a
+check. A bank that passed a check can therefore never be written before or during
+its use.
+
+After reset both banks are zero, bank 0 is active and no bank is valid. ENABLE can
+be set only while the active bank is valid.
+
+6.3 Errors
+----------
+
+Parameter words carry SECDED codes. A single-bit error is corrected where the word
+is read and counted in PARAM_SINGLE. A double-bit error in a word read for a road
+aborts the road, which gives a word with param_error set, score and decision zero,
+and counts PARAM_DOUBLE.
+
+7. Fault flags
+==============
+
+The barrel build computes each step on two datapath copies, the end-cap build
+twice on one copy with the lane assignment rotated. The two results of every step
+and of the head are compared in full. Equal results are committed. Different
+results abort the road, whose word has uncorrectable set with score and decision
+zero, and count MISMATCH. A road whose candidate header or a record fails its
+parity check is aborted with input_error set. Aborted roads release their pool
+entry like completed ones.
+
+8. Register map
+===============
+
+8.1 I2C access
+--------------
+
+The target address is 0b1010 followed by ``i2c_address_sel_i`` (0x50 to 0x57).
+The target works in standard and fast mode and never stretches the clock. SCL and
+SDA are sampled at 80 MHz and a level is taken after it has been stable for four
+cycles.
+
+A write is START, address with W, pointer high byte, pointer low byte, and data
+bytes. Each data byte is written at the pointer, which then increments. A read is
+START, address with W, the two pointer bytes, repeated START, address with R, and
+data bytes read from the pointer with increment, until the controller answers
+NACK and sends STOP. A read without a pointer phase starts at the current pointer.
+The target answers NACK to another address, and to a data byte whose write is
+refused, and the pointer still increments. A START or STOP in a byte abandons that
+byte.
+
+8.2 Registers
+-------------
+
+Registers are bytes at 16-bit addresses. A write to a read-only or unmapped
+address is refused. Reads of unmapped addresses return zero. The map is given in
+the following table, with reset values in brackets.
+
+==================  ===============  ======  ==================================================================
+Address             Name             Access  Contents
+==================  ===============  ======  ==================================================================
+0x0000              ID               RO      0x4C
+0x0001              VERSION          RO      0x01
+0x0002              BUILD            RO      datapath copies
+0x0004              CONTROL          RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0)
+0x0005              STATUS           W1C     sticky bits, see below [0]
+0x0006              BANK             RO      [0] ACTIVE, [1] VALID, [2] CHECK, [3] HELD
+0x0007              ALARM_MASK       RW      a 1 masks the STATUS bit of the same position [0x00]
+0x0008              THRESHOLD        RW      decision threshold [0x80]
+0x0009              MIN_HITS         RW      1 to 32 [8]
+0x000A              MIN_HT           RW      0 to 32 [0]
+0x000B              WINDOW           RW      1 to 7 [1], refused while enabled
+0x000C              ORBIT_LO         RW      ORBIT[7:0], staged [0xEC]
+0x000D              ORBIT_HI         RW      ORBIT[11:8] in [3:0], commits ORBIT [0x0D], refused while enabled or if ORBIT < 16
+0x000E              CRC_LO           RW      expected CRC [7:0], staged [0x00]
+0x000F              CRC_HI           RW      expected CRC [15:8], commits the CRC [0x00]
+0x0010              SCRUB            RW      scrub interval in cycles [16]
+0x0100 + 2l         DROP_L           RO      hits of layer l dropped or discarded, l = 0..31
+0x0140              LATE             RO      hits dropped as late
+0x0142              ORDER            RO      hits dropped as out of order
+0x0144              OVERFLOW         RO      hits dropped on a full buffer
+0x0146              DISCARD          RO      buffered hits discarded at a close
+0x0148              FLUSH            RO      hits flushed by an out-of-phase bunch reset
+0x014A              FIFO_ECC         RO      buffered hits lost to an uncorrectable error
+0x0150              CANDIDATES       RO      candidates accepted into the pool
+0x0152              CAND_OVERFLOW    RO      candidates dropped on a full pool
+0x0154              EVENT_PARITY     RO      events discarded for a parity error
+0x0156              ROADS_DONE       RO      roads retired with a score
+0x0158              ROADS_ABORTED    RO      roads retired without a score
+0x015A              MISMATCH         RO      steps or heads whose results differed
+0x015C              PARAM_DOUBLE     RO      double-bit parameter errors on a read
+0x015E              PARAM_SINGLE     RO      corrected parameter errors on a read
+0x0160              INPUT_ERROR      RO      header or record parity errors
+0x0162              DECISIONS        RO      decision words taken at the port
+0x0400 + 4r + b     ROAD_r           RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
+0x0800 + a          PARAM            RW      byte a of the shadow bank, a = 0..463
+==================  ===============  ======  ==================================================================
+
+Multi-byte fields are staged and take effect whole when their last byte is
+written. Reads of a staged field return the committed value.
+
+Counters have 16 bits, with the low byte at the even address. They saturate at
+0xFFFF. Reading the low byte latches the high byte, which the next read of the odd
+address returns. CONTROL.CLEAR zeroes every counter, and a clear in the same cycle
+as an increment leaves zero.
+
+The STATUS bits are set by the events of the following table and cleared by
+writing a one.
+
+=====  ==================  ==========================================================
+Bit    Name                Set by
+=====  ==================  ==========================================================
+0      RELOAD_FAILED       a reload that failed or was refused
+1      WRITE_REFUSED       a refused write to the shadow bank
+2      PARAM_DOUBLE        a double-bit parameter error on a read
+3      UNCORRECTABLE       a step or head whose results differed
+4      INPUT_ERROR         a header or record parity error
+5      CONFIG_ERROR        a road-table or configuration parity error
+6      CAND_OVERFLOW       a candidate dropped on a full pool
+7      HIT_DROPPED         any hit dropped or discarded
+=====  ==================  ==========================================================
+
+``alarm_o`` is the OR of STATUS bits whose ALARM_MASK bit is zero.
+
+9. Reset
+========
+
+While ``rst_ni`` is low, and for two clock cycles after it rises, the block is in
+reset. During reset hits are ignored, ``decision_valid_o``, ``sda_oe_o`` and
+``alarm_o`` are low, and no I2C byte is acknowledged. A transfer cut by reset
+leaves no partial write. After reset every register holds its reset value, the
+block is disabled and both parameter banks are zero and not valid. A hit or an I2C
+START presented in the first cycle after the internal reset ends is taken
+normally.
+
+10. Latency and throughput
+==========================
+
+Latency runs from the cycle in which the last hit of a road is presented at the
+layer inputs to the first cycle of ``decision_valid_o`` for that road, with
+WINDOW = 1, ``decision_ready_i`` high and no other traffic. The targets of the
+requirements are given in the following table.
+
+======================================  ==============  ==============
+Figure                                  Barrel          End-cap
+======================================  ==============  ==============
+Single 32-hit road latency              416 cycles      672 cycles
+Back-to-back 32-hit roads, no overflow  300,000 per s   150,000 per s
+======================================  ==============  ==============
+
+11. Requests that meet
+======================
+
+The outcome of requests that meet on one resource is fixed as follows.
+
+- A hit written in the cycle its crossing closes is late.
+- A road-table entry committed while a scan runs is used from the next event.
+- A host write to the shadow bank during a check, or while a road holds the shadow
+  bank, is refused.
+- A reload changes the bank only for roads that start after the check passed.
+- A candidate that meets a full pool is dropped, even when an entry is freed in
+  the same cycle.
+- When the decision queue is full, a finished road waits and holds its pool entry
+  while the other road goes on. Words of two roads that finish together leave in
+  either order.
+- A counter clear in the same cycle as an increment leaves zero.
+- A loss that occurs in the cycle a word is queued is reported by the next word.
