@@ -167,11 +167,13 @@ and the decision is score >= THRESHOLD.
 
 A crossing counter advances every second clock cycle, counts from 0 to
 ORBIT - 1 and wraps. A cycle with ``bunch_reset_i`` high sets the counter to 0 at
-its end. The first advance after it comes two cycles later. The reset is in phase
+its end. The counter then reads 0 for two cycles and 1 from the third. Reset
+of the block has the same effect. The reset is in phase
 when the counter was at ORBIT - 1 in that cycle. An out-of-phase reset flushes
 every elastic buffer, counts each flushed hit in FLUSH and DROP_L, sets the loss
-flag and sets the closed pointer to ORBIT - 1. A committed change of ORBIT has the
-same effect without counting. After reset the counter is 0 and the closed pointer
+flag and sets the closed pointer to ORBIT - 1. Hits taken in the cycle of the
+reset are flushed with the others. A committed change of ORBIT has the same effect
+without counting and without the loss flag. After reset the counter is 0 and the closed pointer
 is ORBIT - 1.
 
 4.2 Acceptance
@@ -182,6 +184,7 @@ the closed pointer P, the last crossing it closed. Crossing N = P + 1 closes in 
 first cycle in which d(N, counter) is at least WINDOW and the road builder can take
 an event. So with WINDOW = 1 a crossing closes once the counter has moved past it.
 
+A hit is judged against the counter value of the cycle in which it is presented.
 A hit with crossing c that arrives in a cycle is judged against P', which is N
 when crossing N closes in that cycle and P otherwise. The hit is dropped as
 
@@ -197,8 +200,11 @@ cycle its crossing closes is therefore late. Each layer buffers 8 hits.
 ----------
 
 At a close of crossing N every layer whose oldest hit holds N contributes that
-hit to the event. A buffered hit whose crossing is no longer in (N, counter] is
-discarded and counted in DISCARD. An event with fewer matched layers than
+hit to the event. A layer whose oldest hit lies outside (N, counter] has that
+hit discarded and counted in DISCARD. At most one hit per layer leaves the buffer
+at a close, so a stale hit behind another waits for the next close. Hits are
+judged, buffered and counted while ENABLE is 0, and only their events are
+discarded. An event with fewer matched layers than
 max(MIN_HITS, 1) or that closes while ENABLE is 0 is discarded without counting.
 ENABLE is sampled at each close, so enabling and disabling act on whole crossings.
 
