@@ -1,0 +1,1 @@
+dv/model/lul_model_pkg.sv
