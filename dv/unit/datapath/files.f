@@ -1,0 +1,5 @@
+rtl/lul_pkg.sv
+rtl/prim/lul_clock_gate.sv
+rtl/lul_mac_array.sv
+rtl/lul_activation.sv
+dv/unit/datapath/tb_datapath.sv

@@ -1,0 +1,293 @@
+// ============================================================================
+// lul_mac_array.sv : 48-lane multiply-accumulate array of one copy
+// ============================================================================
+
+module lul_mac_array
+  import lul_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // Every unit takes the build configuration, this one needs none of it.
+    parameter lul_cfg_t Cfg = LulCfgBarrel
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  lul_issue_t                 issue_i,
+    input  lul_x_vec_t                 x_i,
+    input  lul_h_vec_t     [Slots-1:0] h_committed_i,
+    input  lul_h_vec_t     [Slots-1:0] h_latest_i,
+    output lul_fetch_req_t             fetch_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // The corrected flag is reported by the parameter store itself.
+    input  lul_fetch_rsp_t             fetch_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output lul_sums_t                  sums_o,
+    output logic                       busy_o
+);
+
+  // ==========================================================================
+  // Row layout and widths
+  // ==========================================================================
+
+  localparam int unsigned Rotations = 4;
+  localparam int unsigned BiasByte = Lanes;  // gate biases follow the 48 weights
+  localparam int unsigned HeadBiasByte = Units;  // head bias follows the 8 head weights
+  localparam int unsigned BiasShift = ActFrac;
+  localparam int unsigned GateBits = $clog2(Gates);
+
+  typedef logic signed [WeightWidth-1:0] weight_t;
+  typedef logic signed [ActWidth-1:0] activation_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  // product held by a lane, constant arguments only
+  function automatic int unsigned lane_product(int unsigned lane, int unsigned rotation);
+    int unsigned index = lane + rotation;
+    return (index >= Lanes) ? index - Lanes : index;
+  endfunction
+
+  function automatic weight_t row_byte(int unsigned index);
+    return fetch_i.data[WeightWidth*index+:WeightWidth];
+  endfunction
+
+  // ==========================================================================
+  // F stage: fetch, weight mapping and rotation
+  // ==========================================================================
+
+  assign fetch_o.valid = issue_i.valid;
+  assign fetch_o.bank  = issue_i.tag.bank;
+  assign fetch_o.row   = issue_i.tag.head ? RowWidth'(HeadRow) : RowWidth'(issue_i.tag.unit);
+
+  weight_t     product_weight   [ Lanes];
+  weight_t     gate_bias        [ Gates];
+  lul_h_vec_t  h_selected;
+  activation_t input_activation [Inputs];
+  weight_t     lane_weight_d    [ Lanes];
+  activation_t lane_activation_d[ Lanes];
+  weight_t     group_bias_d     [ Gates];
+
+  // weights and biases in product order
+  always_comb begin
+    for (int unsigned p = 0; p < Lanes; p++) begin
+      product_weight[p] = issue_i.tag.head ? '0 : row_byte(p);
+    end
+    for (int unsigned g = 0; g < Gates; g++) begin
+      gate_bias[g] = issue_i.tag.head ? '0 : row_byte(BiasByte + g);
+    end
+
+    // Head weights sit on gate 0 of the h inputs, so the head score comes out of the gate-0 sum.
+    if (issue_i.tag.head) begin
+      for (int unsigned j = 0; j < Units; j++) begin
+        product_weight[Gates*(InputsX+j)] = row_byte(j);
+      end
+      gate_bias[0] = row_byte(HeadBiasByte);
+    end
+  end
+
+  // activations by input
+  always_comb begin
+    h_selected = (issue_i.tag.h_src == HSrcLatest) ? h_latest_i[issue_i.tag.slot]
+                                                   : h_committed_i[issue_i.tag.slot];
+    for (int unsigned k = 0; k < InputsX; k++) begin
+      input_activation[k] = x_i[k];
+    end
+    for (int unsigned j = 0; j < Units; j++) begin
+      input_activation[InputsX+j] = h_selected[j];
+    end
+  end
+
+  // rotate onto lanes
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lane_weight_d[l]     = product_weight[l];
+      lane_activation_d[l] = input_activation[l>>GateBits];
+      for (int unsigned r = 1; r < Rotations; r++) begin
+        if (issue_i.tag.rotation == 2'(r)) begin
+          lane_weight_d[l]     = product_weight[lane_product(l, r)];
+          lane_activation_d[l] = input_activation[lane_product(l, r)>>GateBits];
+        end
+      end
+    end
+
+    // Adder tree m sums lanes 4k+m, which hold gate (m + r) mod 4, so its bias follows the rotation.
+    for (int unsigned m = 0; m < Gates; m++) begin
+      group_bias_d[m] = gate_bias[m];
+      for (int unsigned r = 1; r < Rotations; r++) begin
+        if (issue_i.tag.rotation == 2'(r)) group_bias_d[m] = gate_bias[(m+r)&(Gates-1)];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // I stage: lane multipliers
+  // ==========================================================================
+
+  logic        mul_valid_q;
+  lul_tag_t    mul_tag_q;
+  logic        mul_param_error_q;
+  weight_t     lane_weight_q     [Lanes];
+  activation_t lane_activation_q [Lanes];
+  weight_t     mul_bias_q        [Gates];
+  product_t    product_d         [Lanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mul_valid_q <= 1'b0;
+    else if (issue_i.valid || mul_valid_q) mul_valid_q <= issue_i.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i.valid) begin
+      mul_tag_q         <= issue_i.tag;
+      mul_param_error_q <= fetch_i.error;
+      lane_weight_q     <= lane_weight_d;
+      mul_bias_q        <= group_bias_d;
+    end
+  end
+
+  // Activations stay for the whole step, only its first cycle loads them.
+  always_ff @(posedge clk_i) begin
+    if (issue_i.valid && issue_i.tag.step_first) lane_activation_q <= lane_activation_d;
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      product_d[l] = lane_weight_q[l] * lane_activation_q[l];
+    end
+  end
+
+  // ==========================================================================
+  // M stage: adder trees and un-rotation
+  // ==========================================================================
+
+  logic                               sum_valid_q;
+  lul_tag_t                           sum_tag_q;
+  logic                               sum_param_error_q;
+  product_t                           product_q         [Lanes];
+  weight_t                            sum_bias_q        [Gates];
+  sum_t                               group_sum         [Gates];
+  logic     [Gates-1:0][SumWidth-1:0] gate_sum_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sum_valid_q <= 1'b0;
+    else if (mul_valid_q || sum_valid_q) sum_valid_q <= mul_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      sum_tag_q         <= mul_tag_q;
+      sum_param_error_q <= mul_param_error_q;
+      product_q         <= product_d;
+      sum_bias_q        <= mul_bias_q;
+    end
+  end
+
+  // Each tree sums a fixed lane group and the gate order is restored after it, so a rotated
+  // pass moves every gate onto another tree and a stuck tree shows up as a mismatch.
+  always_comb begin
+    for (int unsigned m = 0; m < Gates; m++) begin
+      group_sum[m] = sum_t'(sum_bias_q[m]) <<< BiasShift;
+      for (int unsigned k = 0; k < Inputs; k++) begin
+        group_sum[m] += sum_t'(product_q[Gates*k+m]);
+      end
+    end
+  end
+
+  // gate g comes from tree (g - r) mod 4
+  always_comb begin
+    for (int unsigned g = 0; g < Gates; g++) begin
+      gate_sum_d[g] = group_sum[g];
+      for (int unsigned r = 1; r < Rotations; r++) begin
+        if (sum_tag_q.rotation == 2'(r)) gate_sum_d[g] = group_sum[(g+Gates-r)&(Gates-1)];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sum registers
+  // ==========================================================================
+
+  logic out_valid_q;
+  lul_tag_t out_tag_q;
+  logic out_param_error_q;
+  logic [Gates-1:0][SumWidth-1:0] gate_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_valid_q <= 1'b0;
+    else if (sum_valid_q || out_valid_q) out_valid_q <= sum_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      out_tag_q         <= sum_tag_q;
+      out_param_error_q <= sum_param_error_q;
+      gate_sum_q        <= gate_sum_d;
+    end
+  end
+
+  always_comb begin
+    sums_o.valid       = out_valid_q;
+    sums_o.tag         = out_tag_q;
+    sums_o.param_error = out_param_error_q;
+    sums_o.sum         = gate_sum_q;
+  end
+
+  // ==========================================================================
+  // Busy
+  // ==========================================================================
+
+  logic busy_q;
+  logic busy_d;
+
+  assign busy_d = issue_i.valid || mul_valid_q || sum_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) busy_q <= 1'b0;
+    else if (busy_d || busy_q) busy_q <= busy_d;
+  end
+
+  assign busy_o = busy_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic activation_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) activation_loaded_q <= 1'b0;
+    else if (issue_i.valid && issue_i.tag.step_first) activation_loaded_q <= 1'b1;
+  end
+
+  // The disable condition reads the asynchronous reset as data, which is harmless in
+  // simulation-only code.
+  /* verilator lint_off SYNCASYNCNET */
+
+  busy_matches_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_o == (mul_valid_q || sum_valid_q || out_valid_q));
+
+  issue_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i.valid |-> !$isunknown(
+      issue_i.tag
+  ));
+
+  head_is_step_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i.valid && issue_i.tag.head |-> issue_i.tag.step_first && issue_i.tag.unit == '0);
+
+  activation_loaded_before_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i.valid |-> issue_i.tag.step_first || activation_loaded_q);
+
+  rotation_held_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i.valid && !issue_i.tag.step_first && mul_valid_q
+      |-> issue_i.tag.rotation == mul_tag_q.rotation);
+
+  sums_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_o.valid |-> !$isunknown(sums_o));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
