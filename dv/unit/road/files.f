@@ -1,0 +1,8 @@
+rtl/lul_pkg.sv
+rtl/prim/lul_fifo.sv
+rtl/prim/lul_ram_1r1w.sv
+rtl/prim/lul_tmr_reg.sv
+rtl/prim/lul_clock_gate.sv
+rtl/lul_road_builder.sv
+rtl/lul_candidate_queue.sv
+dv/unit/road/tb_road.sv

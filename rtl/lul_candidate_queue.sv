@@ -1,0 +1,297 @@
+// ============================================================================
+// lul_candidate_queue.sv : candidate pool with ordered waiting list
+// ============================================================================
+
+module lul_candidate_queue
+  import lul_pkg::*;
+#(
+    parameter lul_cfg_t Cfg = LulCfgBarrel,
+    localparam int unsigned OccupancyWidth = $clog2(Cfg.queue_depth + 1)
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  refresh_i,
+    input  lul_cand_write_t                       cand_write_i,
+    output lul_cand_head_t                        head_o,
+    input  logic                                  pop_i,
+    input  lul_record_read_t                      record_read_i,
+    output lul_record_word_t                      record_data_o,
+    input  lul_release_t                          release_i,
+    output logic                                  overflow_o,
+    output logic                                  accepted_o,
+    output logic                                  loss_o,
+    output logic             [OccupancyWidth-1:0] occupancy_o
+);
+
+  localparam int unsigned Entries = Cfg.queue_depth;
+  localparam int unsigned WordWidth = $clog2(RecordWords);
+  localparam int unsigned AddrWidth = EntryWidth + WordWidth;
+
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [Entries-1:0] entry_mask_t;
+
+  // candidate being written
+  typedef struct packed {
+    logic   active;
+    entry_t entry;
+  } fill_t;
+
+  function automatic entry_t lowest_entry(entry_mask_t entries);
+    entry_t entry;
+    entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (entries[e]) entry = EntryWidth'(e);
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [OccupancyWidth-1:0] count_entries(entry_mask_t entries);
+    logic [OccupancyWidth-1:0] count;
+    count = '0;
+    for (int e = 0; e < Entries; e++) count = count + OccupancyWidth'(entries[e]);
+    return count;
+  endfunction
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+
+  entry_mask_t                           busy_q;
+  entry_mask_t                           busy_d;
+  logic                                  busy_load;
+  entry_mask_t                           alloc_mask;
+  entry_mask_t                           release_mask;
+  entry_t                                alloc_entry;
+  logic                                  any_free;
+
+  fill_t                                 fill_q;
+  fill_t                                 fill_d;
+  logic                                  fill_load;
+
+  logic                                  starting;
+  logic                                  allocate;
+  logic                                  overflow;
+  logic                                  accept;
+  logic                                  word_write;
+  entry_t                                write_entry;
+
+  lul_header_t                           header_q      [Entries];
+  entry_t                                waiting_head;
+  logic                                  waiting_empty;
+  // the list size is read only by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  waiting_full;
+  logic        [$clog2(Entries + 1)-1:0] waiting_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  // Allocation sees the busy bits of the previous cycle, so a release in the
+  // same cycle does not make room for it.
+  assign any_free = (busy_q != '1);
+  assign alloc_entry = lowest_entry(~busy_q);
+
+  assign starting = cand_write_i.valid && cand_write_i.first;
+  assign allocate = starting && any_free;
+  assign overflow = starting && !any_free;
+
+  assign alloc_mask = allocate ? (entry_mask_t'(1) << alloc_entry) : '0;
+  assign release_mask = release_i.valid ? (entry_mask_t'(1) << release_i.entry) : '0;
+  assign busy_d = (busy_q & ~release_mask) | alloc_mask;
+  assign busy_load = allocate || release_i.valid;
+
+  // the last word of a candidate that holds an entry
+  assign accept = cand_write_i.valid && cand_write_i.last && !cand_write_i.first && fill_q.active;
+
+  lul_tmr_reg #(
+      .T         (entry_mask_t),
+      .ResetValue('0)
+  ) u_busy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (busy_load),
+      .refresh_i(refresh_i),
+      .d_i      (busy_d),
+      .q_o      (busy_q)
+  );
+
+  // words of a dropped candidate find fill_q inactive and are ignored
+  always_comb begin
+    fill_d = fill_q;
+    if (starting) begin
+      fill_d.active = any_free;
+      fill_d.entry  = alloc_entry;
+    end else if (accept) begin
+      fill_d.active = 1'b0;
+    end
+  end
+
+  assign fill_load = starting || accept;
+
+  lul_tmr_reg #(
+      .T         (fill_t),
+      .ResetValue('0)
+  ) u_fill (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (fill_load),
+      .refresh_i(refresh_i),
+      .d_i      (fill_d),
+      .q_o      (fill_q)
+  );
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  assign word_write  = cand_write_i.valid && (cand_write_i.first ? any_free : fill_q.active);
+  assign write_entry = cand_write_i.first ? alloc_entry : fill_q.entry;
+
+  lul_ram_1r1w #(
+      .Width($bits(lul_record_word_t)),
+      .Depth(Entries * RecordWords)
+  ) u_records (
+      .clk_i       (clk_i),
+      .write_i     (word_write),
+      .write_addr_i(AddrWidth'({write_entry, cand_write_i.word})),
+      .write_data_i(cand_write_i.records),
+      .read_i      (record_read_i.valid),
+      .read_addr_i (AddrWidth'({record_read_i.entry, record_read_i.word})),
+      .read_data_o (record_data_o)
+  );
+
+  // ==========================================================================
+  // Headers and waiting list
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (accept) header_q[fill_q.entry] <= cand_write_i.header;
+  end
+
+  lul_fifo #(
+      .T    (entry_t),
+      .Depth(Entries)
+  ) u_waiting (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (accept),
+      .data_i (fill_q.entry),
+      .full_o (waiting_full),
+      .pop_i  (pop_i),
+      .data_o (waiting_head),
+      .empty_o(waiting_empty),
+      .count_o(waiting_count)
+  );
+
+  // Zero the head while the list is empty so no unwritten header leaves the
+  // block.
+  assign head_o.valid  = !waiting_empty;
+  assign head_o.entry  = waiting_empty ? '0 : waiting_head;
+  assign head_o.header = waiting_empty ? '0 : header_q[waiting_head];
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign overflow_o    = overflow;
+  assign loss_o        = overflow;
+  assign accepted_o    = accept;
+  assign occupancy_o   = count_entries(busy_q);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  localparam logic [WordWidth-1:0] LastWord = WordWidth'(RecordWords - 1);
+
+  entry_mask_t                 waiting_q;
+  entry_mask_t                 push_mask;
+  entry_mask_t                 pop_mask;
+  logic        [         31:0] accepted_total_q;
+  logic        [         31:0] released_total_q;
+  logic        [WordWidth-1:0] expected_word_q;
+
+  assign push_mask = accept ? (entry_mask_t'(1) << fill_q.entry) : '0;
+  assign pop_mask  = (pop_i && !waiting_empty) ? (entry_mask_t'(1) << waiting_head) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else if ((push_mask | pop_mask) != '0) begin
+      waiting_q <= (waiting_q & ~pop_mask) | push_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_total_q <= '0;
+    end else if (accept) begin
+      accepted_total_q <= accepted_total_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_total_q <= '0;
+    end else if (release_i.valid) begin
+      released_total_q <= released_total_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_word_q <= '0;
+    end else if (cand_write_i.valid) begin
+      expected_word_q <= cand_write_i.word + 1'b1;
+    end
+  end
+
+  // The disable condition reads the asynchronous reset as data, which is
+  // harmless in simulation-only code.
+  /* verilator lint_off SYNCASYNCNET */
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allocate |-> !busy_q[alloc_entry])
+  else $error("lul_candidate_queue: busy entry allocated");
+
+  a_release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i.valid |-> busy_q[release_i.entry])
+  else $error("lul_candidate_queue: free entry released");
+
+  a_release_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i.valid |-> !waiting_q[release_i.entry] &&
+                          !(fill_q.active && (fill_q.entry == release_i.entry)))
+  else $error("lul_candidate_queue: entry released while waiting or being written");
+
+  // The entry being written is busy but not yet accepted.
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(occupancy_o) == accepted_total_q - released_total_q + 32'(fill_q.active))
+  else $error("lul_candidate_queue: occupancy differs from accepted minus released");
+
+  a_waiting_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !waiting_q[fill_q.entry])
+  else $error("lul_candidate_queue: entry queued twice");
+
+  a_waiting_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !waiting_full)
+  else $error("lul_candidate_queue: waiting list full at an acceptance");
+
+  a_waiting_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(waiting_count) <= 32'(occupancy_o))
+  else $error("lul_candidate_queue: waiting list larger than the pool");
+
+  a_word_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_write_i.valid |-> (cand_write_i.word == expected_word_q) &&
+                             (cand_write_i.first == (cand_write_i.word == '0)) &&
+                             (cand_write_i.last == (cand_write_i.word == LastWord)))
+  else $error("lul_candidate_queue: candidate words out of order");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
