@@ -1,0 +1,6 @@
+rtl/lul_pkg.sv
+rtl/prim/lul_tmr_reg.sv
+rtl/lul_sequencer_slot.sv
+rtl/lul_sequencer.sv
+rtl/lul_fault_manager.sv
+dv/unit/engine/tb_engine.sv

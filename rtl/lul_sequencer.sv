@@ -1,0 +1,429 @@
+// ============================================================================
+// lul_sequencer.sv : two-slot road scheduler of the LSTM engine
+// ============================================================================
+
+module lul_sequencer
+  import lul_pkg::*;
+#(
+    parameter lul_cfg_t Cfg = LulCfgBarrel
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              refresh_i,
+    input  lul_cand_head_t                    cand_head_i,
+    output logic                              cand_pop_o,
+    output lul_record_read_t                  record_read_o,
+    input  lul_record_word_t                  record_data_i,
+    output lul_release_t                      release_o,
+    input  logic                              bank_active_i,
+    output lul_issue_t                        issue_o,
+    output lul_x_vec_t                        x_o,
+    output logic             [Slots-1:0][1:0] slot_gen_o,
+    output logic                              road_start_valid_o,
+    output logic                              road_start_slot_o,
+    input  lul_verdict_t                      verdict_i,
+    output lul_retire_t                       retire_o,
+    input  logic                              retire_ready_i,
+    output logic             [Slots-1:0]      slot_busy_o,
+    output logic             [Slots-1:0]      slot_bank_o,
+    output logic                              input_error_o
+);
+
+  // ==========================================================================
+  // Constants and types
+  // ==========================================================================
+
+  localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
+
+  typedef logic [$clog2(RecordWords)-1:0] word_t;
+
+  // chunk on the issue port, one step pass of 8 cycles or one head cycle
+  typedef struct packed {
+    logic                 active;
+    logic                 slot;
+    logic [UnitWidth-1:0] unit;
+    logic                 head;
+    logic [1:0]           pass;
+    lul_hsrc_e            h_src;
+  } issuer_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  slot;
+    logic [LayerWidth-1:0] layer;
+  } read_tag_t;
+
+  function automatic logic [LayerWidth-1:0] lowest_layer(logic [Layers-1:0] mask);
+    lowest_layer = '0;
+    for (int l = Layers - 1; l >= 0; l--) begin
+      if (mask[l]) lowest_layer = LayerWidth'(l);
+    end
+  endfunction
+
+  // Later passes turn the lanes by one more position, the barrel build keeps rotation 0 on pass 0.
+  function automatic logic [1:0] pass_rotation(logic [1:0] pass);
+    if (Cfg.copies > 1) return (pass == 2'd0) ? 2'd0 : 2'd1;
+    return pass;
+  endfunction
+
+  // ==========================================================================
+  // Slot signals
+  // ==========================================================================
+
+  logic                         load            [Slots];
+  logic                         fetch_request   [Slots];
+  logic        [LayerWidth-1:0] fetch_layer     [Slots];
+  logic                         fetch_grant     [Slots];
+  logic                         record_valid    [Slots];
+  logic                         record_error    [Slots];
+  logic                         ready           [Slots];
+  logic                         chunk_head      [Slots];
+  logic        [           1:0] chunk_pass      [Slots];
+  lul_hsrc_e                    chunk_h_src     [Slots];
+  logic                         grant           [Slots];
+  logic                         issuing         [Slots];
+  logic                         abort           [Slots];
+  lul_retire_t                  slot_retire     [Slots];
+  logic                         retire_accept   [Slots];
+  logic                         slot_free       [Slots];
+  logic                         slot_running    [Slots];
+  logic                         slot_bank       [Slots];
+  logic        [           1:0] slot_gen        [Slots];
+  logic        [EntryWidth-1:0] slot_entry      [Slots];
+  lul_x_vec_t                   slot_x          [Slots];
+
+  issuer_t                      issuer_q;
+  issuer_t                      issuer_d;
+  logic                         issuer_enable;
+  logic                         issuing_last;
+  read_tag_t                    read_q;
+  read_tag_t                    read_d;
+  lul_record_t                  record;
+
+  // ==========================================================================
+  // Retire and release
+  // ==========================================================================
+
+  logic                         retire_slot_q;
+  logic                         retire_slot;
+  logic                         retire_valid;
+  logic                         retire_accepted;
+
+  // The slot on show stays until taken, so retire_o holds while the output stage is full.
+  assign retire_slot     = slot_retire[retire_slot_q].valid ? retire_slot_q : !retire_slot_q;
+  assign retire_valid    = slot_retire[retire_slot].valid;
+  assign retire_accepted = retire_valid && retire_ready_i;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_retire_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (retire_valid && (retire_slot != retire_slot_q)),
+      .refresh_i(refresh_i),
+      .d_i      (retire_slot),
+      .q_o      (retire_slot_q)
+  );
+
+  always_comb begin
+    retire_o       = slot_retire[retire_slot];
+    retire_o.valid = retire_valid;
+  end
+
+  assign release_o = '{valid: retire_accepted, entry: slot_entry[retire_slot]};
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) retire_accept[s] = retire_accepted && (retire_slot == 1'(s));
+  end
+
+  // ==========================================================================
+  // Candidate load
+  // ==========================================================================
+
+  // A slot whose retire is taken in this cycle can load at once.
+  logic loadable[Slots];
+  logic load_slot;
+  logic header_error;
+  logic load_read;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) loadable[s] = slot_free[s] || retire_accept[s];
+  end
+
+  assign load_slot          = !loadable[0];
+  assign cand_pop_o         = cand_head_i.valid && (loadable[0] || loadable[1]);
+  assign header_error       = ^cand_head_i.header;
+  assign load_read          = cand_pop_o && !header_error && (|cand_head_i.header.mask);
+
+  assign road_start_valid_o = cand_pop_o && !header_error;
+  assign road_start_slot_o  = load_slot;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) load[s] = cand_pop_o && (load_slot == 1'(s));
+  end
+
+  // ==========================================================================
+  // Record reads
+  // ==========================================================================
+
+  // The load takes the port first. Each slot asks at most once per step, so slot 1 never starves.
+  always_comb begin
+    record_read_o = '0;
+    read_d        = '0;
+    for (int s = 0; s < Slots; s++) fetch_grant[s] = 1'b0;
+
+    if (load_read) begin
+      read_d = '{valid: 1'b1, slot: load_slot, layer: lowest_layer(cand_head_i.header.mask)};
+      record_read_o.entry = cand_head_i.entry;
+    end else if (fetch_request[0]) begin
+      read_d = '{valid: 1'b1, slot: 1'b0, layer: fetch_layer[0]};
+      record_read_o.entry = slot_entry[0];
+      fetch_grant[0] = 1'b1;
+    end else if (fetch_request[1]) begin
+      read_d = '{valid: 1'b1, slot: 1'b1, layer: fetch_layer[1]};
+      record_read_o.entry = slot_entry[1];
+      fetch_grant[1] = 1'b1;
+    end
+    record_read_o.valid = read_d.valid;
+    record_read_o.word  = word_t'(read_d.layer >> $clog2(RecordsPerWord));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else if (read_d.valid || read_q.valid) begin
+      read_q <= read_d;
+    end
+  end
+
+  assign record = record_data_i[read_q.layer[$clog2(RecordsPerWord)-1:0]];
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) record_valid[s] = read_q.valid && (read_q.slot == 1'(s));
+  end
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    lul_sequencer_slot #(
+        .Cfg  (Cfg),
+        .Index(s)
+    ) u_slot (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .refresh_i      (refresh_i),
+        .load_i         (load[s]),
+        .load_error_i   (header_error),
+        .load_entry_i   (cand_head_i.entry),
+        .load_header_i  (cand_head_i.header),
+        .bank_active_i  (bank_active_i),
+        .fetch_request_o(fetch_request[s]),
+        .fetch_layer_o  (fetch_layer[s]),
+        .fetch_grant_i  (fetch_grant[s]),
+        .record_valid_i (record_valid[s]),
+        .record_i       (record),
+        .record_layer_i (read_q.layer),
+        .record_error_o (record_error[s]),
+        .ready_o        (ready[s]),
+        .chunk_head_o   (chunk_head[s]),
+        .chunk_pass_o   (chunk_pass[s]),
+        .chunk_h_src_o  (chunk_h_src[s]),
+        .grant_i        (grant[s]),
+        .issuing_i      (issuing[s]),
+        .issuing_last_i (issuing_last),
+        .issuing_head_i (issuer_q.head),
+        .issuing_pass_i (issuer_q.pass),
+        .verdict_i      (verdict_i),
+        .abort_o        (abort[s]),
+        .retire_o       (slot_retire[s]),
+        .retire_accept_i(retire_accept[s]),
+        .free_o         (slot_free[s]),
+        .running_o      (slot_running[s]),
+        .busy_o         (slot_busy_o[s]),
+        .bank_o         (slot_bank[s]),
+        .gen_o          (slot_gen[s]),
+        .entry_o        (slot_entry[s]),
+        .x_o            (slot_x[s])
+    );
+
+    assign slot_gen_o[s]  = slot_gen[s];
+    assign slot_bank_o[s] = slot_bank[s];
+  end
+
+  assign input_error_o = (cand_pop_o && header_error) || record_error[0] || record_error[1];
+
+  // ==========================================================================
+  // Chunk choice
+  // ==========================================================================
+
+  logic boundary;
+  logic granted;
+  logic grant_slot;
+
+  assign issuing_last = issuer_q.active && (issuer_q.head || (issuer_q.unit == '1));
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) issuing[s] = issuer_q.active && (issuer_q.slot == 1'(s));
+  end
+
+  // An aborted road gives up the rest of its chunk to the other slot.
+  assign boundary   = !issuer_q.active || issuing_last || abort[issuer_q.slot];
+  assign granted    = boundary && (ready[0] || ready[1]);
+  assign grant_slot = ready[!issuer_q.slot] ? !issuer_q.slot : issuer_q.slot;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) grant[s] = granted && (grant_slot == 1'(s));
+  end
+
+  // ==========================================================================
+  // Issue port
+  // ==========================================================================
+
+  always_comb begin
+    issuer_d      = issuer_q;
+    issuer_enable = issuer_q.active || granted;
+
+    if (granted) begin
+      issuer_d = '{
+          active: 1'b1,
+          slot: grant_slot,
+          unit: '0,
+          head: chunk_head[grant_slot],
+          pass: chunk_pass[grant_slot],
+          h_src: chunk_h_src[grant_slot]
+      };
+    end else if (boundary) begin
+      issuer_d.active = 1'b0;
+    end else begin
+      issuer_d.unit = issuer_q.unit + 1'b1;
+    end
+  end
+
+  lul_tmr_reg #(
+      .T         (issuer_t),
+      .ResetValue('0)
+  ) u_issuer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (issuer_enable),
+      .refresh_i(refresh_i),
+      .d_i      (issuer_d),
+      .q_o      (issuer_q)
+  );
+
+  always_comb begin
+    issue_o                = '0;
+    issue_o.valid          = issuer_q.active;
+    issue_o.tag.slot       = issuer_q.slot;
+    issue_o.tag.gen        = slot_gen[issuer_q.slot];
+    issue_o.tag.unit       = issuer_q.unit;
+    issue_o.tag.head       = issuer_q.head;
+    issue_o.tag.step_first = (issuer_q.unit == '0);
+    issue_o.tag.pass       = issuer_q.pass;
+    issue_o.tag.rotation   = pass_rotation(issuer_q.pass);
+    issue_o.tag.bank       = slot_bank[issuer_q.slot];
+    issue_o.tag.h_src      = issuer_q.h_src;
+  end
+
+  assign x_o = slot_x[issuer_q.slot];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The disable condition reads the asynchronous reset as data, which is harmless here.
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic        [QueueDepth-1:0] held_q;
+  logic        [QueueDepth-1:0] held_d;
+  logic        [           2:0] verdicts_owed_q[Slots];
+  int unsigned                  held_count;
+  int unsigned                  busy_count;
+  logic                         retire_waiting;
+
+  assign held_count     = $countones(held_q);
+  assign busy_count     = 32'(slot_busy_o[0]) + 32'(slot_busy_o[1]);
+  assign retire_waiting = retire_o.valid && !retire_ready_i;
+
+  // entries between pop and release
+  always_comb begin
+    held_d = held_q;
+    if (release_o.valid) held_d[release_o.entry] = 1'b0;
+    if (cand_pop_o) held_d[cand_head_i.entry] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= '0;
+    else if (cand_pop_o || release_o.valid) held_q <= held_d;
+  end
+
+  // verdicts owed per slot, one per step or head whose last pass has issued
+  for (genvar s = 0; s < Slots; s++) begin : g_owed
+    logic owe;
+    logic pay;
+
+    assign owe = issuing[s] && issuing_last && (issuer_q.pass == LastPass) && !abort[s];
+    assign pay = verdict_i.valid && (verdict_i.slot == 1'(s));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) verdicts_owed_q[s] <= '0;
+      else if (load[s] || abort[s]) verdicts_owed_q[s] <= '0;
+      else if (owe != pay)
+        verdicts_owed_q[s] <= owe ? verdicts_owed_q[s] + 3'd1 : verdicts_owed_q[s] - 3'd1;
+    end
+
+    one_verdict_per_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pay |-> verdicts_owed_q[s] != '0)
+    else $error("verdict for slot %0d without an open step", s);
+
+    verdict_for_running_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pay |-> slot_running[s])
+    else $error("verdict for slot %0d while it runs no road", s);
+  end
+
+  popped_entry_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_pop_o |-> !held_q[cand_head_i.entry])
+  else $error("entry %0d popped twice", cand_head_i.entry);
+
+  released_entry_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_o.valid |-> held_q[release_o.entry])
+  else $error("entry %0d released without a pop", release_o.entry);
+
+  held_matches_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_count == busy_count)
+  else $error("held entries differ from busy slots");
+
+  pop_needs_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_pop_o |-> cand_head_i.valid)
+  else $error("pop without a waiting candidate");
+
+  no_issue_from_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_o.valid |-> slot_running[issue_o.tag.slot])
+  else $error("issue from slot %0d, which runs no road", issue_o.tag.slot);
+
+  issue_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o.valid |-> !$isunknown(issue_o))
+  else $error("issue with unknown bits");
+
+  x_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o.valid |-> !$isunknown(x_o))
+  else $error("x with unknown bits");
+
+  retire_held_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_waiting |=> $stable(retire_o))
+  else $error("retire changed before it was taken");
+
+  retire_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o.valid |-> !$isunknown(retire_o))
+  else $error("retire with unknown bits");
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

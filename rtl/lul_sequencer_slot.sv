@@ -1,0 +1,524 @@
+// ============================================================================
+// lul_sequencer_slot.sv : road context of one sequencer slot
+// ============================================================================
+
+module lul_sequencer_slot
+  import lul_pkg::*;
+#(
+    parameter lul_cfg_t    Cfg   = LulCfgBarrel,
+    parameter int unsigned Index = 0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          refresh_i,
+    // candidate load
+    input  logic                          load_i,
+    input  logic                          load_error_i,
+    input  logic         [EntryWidth-1:0] load_entry_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The header parity is checked in the sequencer before the load.
+    input  lul_header_t                   load_header_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          bank_active_i,
+    // record prefetch
+    output logic                          fetch_request_o,
+    output logic         [LayerWidth-1:0] fetch_layer_o,
+    input  logic                          fetch_grant_i,
+    input  logic                          record_valid_i,
+    input  lul_record_t                   record_i,
+    input  logic         [LayerWidth-1:0] record_layer_i,
+    output logic                          record_error_o,
+    // schedule
+    output logic                          ready_o,
+    output logic                          chunk_head_o,
+    output logic         [           1:0] chunk_pass_o,
+    output lul_hsrc_e                     chunk_h_src_o,
+    input  logic                          grant_i,
+    input  logic                          issuing_i,
+    input  logic                          issuing_last_i,
+    input  logic                          issuing_head_i,
+    input  logic         [           1:0] issuing_pass_i,
+    // verdicts and retire
+    input  lul_verdict_t                  verdict_i,
+    output logic                          abort_o,
+    output lul_retire_t                   retire_o,
+    input  logic                          retire_accept_i,
+    // state
+    output logic                          free_o,
+    output logic                          running_o,
+    output logic                          busy_o,
+    output logic                          bank_o,
+    output logic         [           1:0] gen_o,
+    output logic         [EntryWidth-1:0] entry_o,
+    output lul_x_vec_t                    x_o
+);
+
+  // ==========================================================================
+  // Constants and types
+  // ==========================================================================
+
+  // Pass 0 always exists, the end-cap build adds pass 1 on the same copy.
+  localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
+
+  // Pass 0 of the next step may issue no earlier than four cycles after unit 7 of the last pass.
+  localparam logic [1:0] StepGap = 2'd2;
+
+  // The verdict of a step or head comes five cycles after its last issue cycle.
+  localparam int unsigned VerdictDelay = 5;
+
+  typedef enum logic [1:0] {
+    SlotFree   = 2'd0,
+    SlotRun    = 2'd1,
+    SlotDrain  = 2'd2,
+    SlotRetire = 2'd3
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    logic [1:0]  pass;        // pass of the next chunk
+    logic        head_phase;  // the next chunk with pass > 0 belongs to the head
+    logic        first;       // nothing issued yet for this road
+  } control_t;
+
+  typedef struct packed {
+    logic [1:0]              hold;  // cycles left before the next step may be chosen
+    logic [VerdictDelay-1:0] due;   // verdicts owed, bit i arrives in VerdictDelay-1-i cycles
+  } timer_t;
+
+  typedef struct packed {
+    logic [EntryWidth-1:0]    entry;
+    logic                     bank;
+    logic [CountWidth-1:0]    hit_count;
+    logic [RoadWidth-1:0]     road;
+    logic [CrossingWidth-1:0] crossing;
+  } road_t;
+
+  typedef struct packed {
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic                  param_error;
+    logic                  input_error;
+    logic                  decision;
+    logic [ScoreWidth-1:0] score;
+  } outcome_t;
+
+  typedef struct packed {
+    logic [LayerWidth-1:0] layer;
+    logic                  ht;
+    logic [TotWidth-1:0]   tot;
+    logic [DriftWidth-1:0] drift;
+  } step_input_t;
+
+  typedef struct packed {
+    logic        next_valid;
+    step_input_t next;
+    step_input_t current;
+  } records_t;
+
+  // lowest set bit of a layer mask
+  function automatic logic [LayerWidth-1:0] lowest_layer(logic [Layers-1:0] mask);
+    lowest_layer = '0;
+    for (int l = Layers - 1; l >= 0; l--) begin
+      if (mask[l]) lowest_layer = LayerWidth'(l);
+    end
+  endfunction
+
+  // ==========================================================================
+  // State registers
+  // ==========================================================================
+
+  control_t              control_q;
+  control_t              control_d;
+  timer_t                timer_q;
+  timer_t                timer_d;
+  road_t                 road_q;
+  road_t                 road_d;
+  outcome_t              outcome_q;
+  outcome_t              outcome_d;
+  records_t              records_q;
+  records_t              records_d;
+  logic     [Layers-1:0] pending_q;
+  logic     [Layers-1:0] pending_d;
+  logic     [       1:0] gen_q;
+  logic     [       1:0] gen_d;
+  logic                  control_enable;
+  logic                  timer_enable;
+  logic                  outcome_enable;
+  logic                  records_enable;
+  logic                  pending_enable;
+  logic                  gen_enable;
+
+  lul_tmr_reg #(
+      .T         (control_t),
+      .ResetValue('0)
+  ) u_control (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (control_enable),
+      .refresh_i(refresh_i),
+      .d_i      (control_d),
+      .q_o      (control_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (timer_t),
+      .ResetValue('0)
+  ) u_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (timer_enable),
+      .refresh_i(refresh_i),
+      .d_i      (timer_d),
+      .q_o      (timer_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (road_t),
+      .ResetValue('0)
+  ) u_road (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (load_i),
+      .refresh_i(refresh_i),
+      .d_i      (road_d),
+      .q_o      (road_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (outcome_t),
+      .ResetValue('0)
+  ) u_outcome (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (outcome_enable),
+      .refresh_i(refresh_i),
+      .d_i      (outcome_d),
+      .q_o      (outcome_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (records_t),
+      .ResetValue('0)
+  ) u_records (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (records_enable),
+      .refresh_i(refresh_i),
+      .d_i      (records_d),
+      .q_o      (records_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (logic [Layers-1:0]),
+      .ResetValue('0)
+  ) u_pending (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (pending_enable),
+      .refresh_i(refresh_i),
+      .d_i      (pending_d),
+      .q_o      (pending_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (logic [1:0]),
+      .ResetValue('0)
+  ) u_gen (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (gen_enable),
+      .refresh_i(refresh_i),
+      .d_i      (gen_d),
+      .q_o      (gen_q)
+  );
+
+  // ==========================================================================
+  // Events of the cycle
+  // ==========================================================================
+
+  logic        running;
+  logic        retiring;
+  logic        record_arrival;
+  logic        record_error;
+  step_input_t record_input;
+  logic        verdict_hit;
+  logic        verdict_due;
+  logic        verdict_lost;
+  logic        verdict_bad;
+  logic        verdict_early_head;
+  logic        abort;
+  logic        head_done;
+  logic        retire_leave;
+  logic        more_steps;
+  logic        record_ready;
+  logic        step_start;
+  logic        chunk_done;
+
+  assign running        = (control_q.state == SlotRun) || (control_q.state == SlotDrain);
+  assign retiring       = (control_q.state == SlotRetire);
+  assign retire_leave   = retiring && retire_accept_i;
+
+  // record return, even parity over the 13 bits
+  assign record_arrival = record_valid_i && (control_q.state == SlotRun);
+  assign record_error   = record_arrival && (^record_i);
+
+  always_comb begin
+    record_input.layer = record_layer_i;
+    record_input.ht    = record_i.ht;
+    record_input.tot   = record_i.tot;
+    record_input.drift = record_i.drift;
+  end
+
+  // A verdict must arrive exactly when one is due, anything else is taken as lost state.
+  assign verdict_hit        = verdict_i.valid && (verdict_i.slot == 1'(Index)) && running;
+  assign verdict_due        = timer_q.due[VerdictDelay-1] && running;
+  assign verdict_lost       = verdict_due != verdict_hit;
+  assign verdict_bad        = verdict_hit && (verdict_i.mismatch || verdict_i.param_error);
+  assign verdict_early_head = verdict_hit && verdict_i.head && (control_q.state != SlotDrain);
+
+  assign abort              = verdict_lost || verdict_bad || verdict_early_head || record_error;
+  assign head_done          = verdict_hit && verdict_i.head && !abort;
+
+  // ==========================================================================
+  // Next chunk
+  // ==========================================================================
+
+  // A read in flight returns in this cycle, so it counts as a step still to come.
+  assign more_steps         = records_q.next_valid || record_valid_i || (|pending_q);
+  assign record_ready       = records_q.next_valid || (record_arrival && !record_error);
+
+  always_comb begin
+    chunk_pass_o  = control_q.pass;
+    chunk_head_o  = (control_q.pass == 2'd0) ? !more_steps : control_q.head_phase;
+    chunk_h_src_o = (control_q.pass == 2'd0 && !control_q.first) ? HSrcLatest : HSrcCommitted;
+  end
+
+  // Only a later pass of the same step may follow its own chunk without a gap.
+  always_comb begin
+    ready_o = (control_q.state == SlotRun) && !abort && (timer_q.hold == '0);
+    if (control_q.pass == 2'd0 && !chunk_head_o && !record_ready) ready_o = 1'b0;
+    if (issuing_i && !(issuing_last_i && control_q.pass != 2'd0 && !control_q.head_phase)) begin
+      ready_o = 1'b0;
+    end
+  end
+
+  assign step_start = grant_i && (control_q.pass == 2'd0) && !chunk_head_o;
+  assign chunk_done = issuing_i && issuing_last_i && (issuing_pass_i == LastPass);
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  always_comb begin
+    control_d      = control_q;
+    control_enable = 1'b0;
+
+    if (load_i) begin
+      control_d.state      = load_error_i ? SlotRetire : SlotRun;
+      control_d.pass       = 2'd0;
+      control_d.head_phase = 1'b0;
+      control_d.first      = 1'b1;
+      control_enable       = 1'b1;
+    end else begin
+      if (grant_i) begin
+        control_d.pass       = (control_q.pass == LastPass) ? 2'd0 : control_q.pass + 2'd1;
+        control_d.head_phase = chunk_head_o;
+        control_d.first      = 1'b0;
+        if (chunk_head_o && control_q.pass == LastPass) control_d.state = SlotDrain;
+        control_enable = 1'b1;
+      end
+      if (running && (abort || head_done)) begin
+        control_d.state = SlotRetire;
+        control_enable  = 1'b1;
+      end
+      if (retire_leave) begin
+        control_d.state = SlotFree;
+        control_enable  = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step gap and verdict timers
+  // ==========================================================================
+
+  always_comb begin
+    timer_d = timer_q;
+    if (timer_q.hold != '0) timer_d.hold = timer_q.hold - 2'd1;
+    timer_d.due = {timer_q.due[VerdictDelay-2:0], chunk_done};
+    if (chunk_done && !issuing_head_i) timer_d.hold = StepGap;
+    if (load_i || abort) timer_d = '0;
+    timer_enable = load_i || abort || chunk_done || (timer_q.hold != '0) || (|timer_q.due);
+  end
+
+  // ==========================================================================
+  // Generation
+  // ==========================================================================
+
+  // Roads that issued nothing leave the generation alone, so four changes take longer than
+  // any result stays in flight.
+  always_comb begin
+    gen_d      = gen_q + 2'd1;
+    gen_enable = (load_i && !load_error_i) || (running && abort && !control_q.first);
+  end
+
+  // ==========================================================================
+  // Road and outcome
+  // ==========================================================================
+
+  always_comb begin
+    road_d = '{
+        entry: load_entry_i,
+        bank: bank_active_i,
+        hit_count: load_header_i.hit_count,
+        road: load_header_i.road,
+        crossing: load_header_i.crossing
+    };
+  end
+
+  always_comb begin
+    outcome_d      = outcome_q;
+    outcome_enable = 1'b0;
+
+    if (load_i) begin
+      outcome_d             = '0;
+      outcome_d.input_error = load_error_i;
+      outcome_enable        = 1'b1;
+    end else if (running) begin
+      if (verdict_hit && verdict_i.corrected) begin
+        outcome_d.corrected = 1'b1;
+        outcome_enable      = 1'b1;
+      end
+      if (abort) begin
+        outcome_d.uncorrectable = outcome_q.uncorrectable || verdict_lost || verdict_early_head
+                                  || (verdict_hit && verdict_i.mismatch);
+        outcome_d.param_error = outcome_q.param_error || (verdict_hit && verdict_i.param_error);
+        outcome_d.input_error = outcome_q.input_error || record_error;
+        outcome_d.score = '0;
+        outcome_d.decision = 1'b0;
+        outcome_enable = 1'b1;
+      end else if (head_done) begin
+        outcome_d.score    = verdict_i.score;
+        outcome_d.decision = verdict_i.decision;
+        outcome_enable     = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Records and prefetch
+  // ==========================================================================
+
+  always_comb begin
+    fetch_request_o = (control_q.state == SlotRun) && !abort && !records_q.next_valid
+                      && !record_valid_i && (|pending_q);
+    fetch_layer_o = lowest_layer(pending_q);
+  end
+
+  // The load reads the lowest layer at once, the rest waits in the pending mask.
+  always_comb begin
+    pending_d      = pending_q & (pending_q - Layers'(1));
+    pending_enable = fetch_grant_i;
+    if (load_i) begin
+      pending_d      = load_header_i.mask & (load_header_i.mask - Layers'(1));
+      pending_enable = 1'b1;
+    end
+  end
+
+  // A step may start on the record returning in the same cycle.
+  always_comb begin
+    records_d      = records_q;
+    records_enable = 1'b0;
+
+    if (load_i) begin
+      records_d.next_valid = 1'b0;
+      records_enable       = 1'b1;
+    end else begin
+      if (step_start) begin
+        records_d.current    = records_q.next_valid ? records_q.next : record_input;
+        records_d.next_valid = 1'b0;
+        records_enable       = 1'b1;
+      end
+      if (record_arrival && !record_error && !(step_start && !records_q.next_valid)) begin
+        records_d.next       = record_input;
+        records_d.next_valid = 1'b1;
+        records_enable       = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    x_o[0] = ActWidth'({records_q.current.drift, 4'b0});
+    x_o[1] = ActWidth'({records_q.current.tot, 3'b0});
+    x_o[2] = ActWidth'({records_q.current.ht, 8'b0});
+    x_o[3] = ActWidth'({records_q.current.layer, 4'b0});
+  end
+
+  always_comb begin
+    retire_o               = '0;
+    retire_o.valid         = retiring;
+    retire_o.bank          = road_q.bank;
+    retire_o.corrected     = outcome_q.corrected;
+    retire_o.uncorrectable = outcome_q.uncorrectable;
+    retire_o.param_error   = outcome_q.param_error;
+    retire_o.input_error   = outcome_q.input_error;
+    retire_o.decision      = outcome_q.decision;
+    retire_o.score         = outcome_q.score;
+    retire_o.hit_count     = road_q.hit_count;
+    retire_o.road          = road_q.road;
+    retire_o.crossing      = road_q.crossing;
+  end
+
+  assign abort_o        = running && abort;
+  assign record_error_o = record_error;
+  assign free_o         = (control_q.state == SlotFree);
+  assign running_o      = running;
+  assign busy_o         = (control_q.state != SlotFree);
+  assign bank_o         = road_q.bank;
+  assign gen_o          = gen_q;
+  assign entry_o        = road_q.entry;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The disable condition reads the asynchronous reset as data, which is harmless here.
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic retire_waiting;
+
+  assign retire_waiting = retiring && !retire_accept_i;
+
+  load_only_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o || retire_leave)
+  else $error("slot %0d loaded while busy", Index);
+
+  grant_only_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> ready_o)
+  else $error("slot %0d granted while not ready", Index);
+
+  issue_only_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issuing_i |-> running)
+  else $error("slot %0d issued while free or retiring", Index);
+
+  read_grant_needs_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_grant_i |-> fetch_request_o)
+  else $error("slot %0d read granted without a request", Index);
+
+  step_has_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_start |-> record_ready)
+  else $error("slot %0d started a step without its record", Index);
+
+  retire_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_waiting |=> $stable(retire_o))
+  else $error("slot %0d retire changed while waiting", Index);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
