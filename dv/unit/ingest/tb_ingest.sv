@@ -1,0 +1,909 @@
+// ============================================================================
+// tb_ingest.sv : lul_ingest against a behavioural model
+// ============================================================================
+
+module tb_ingest;
+
+  import lul_pkg::*;
+
+  localparam lul_cfg_t Cfg = LulCfgBarrel;
+  localparam int Depth = int'(Cfg.elastic_depth);
+  localparam int PrintLimit = 20;
+  localparam int EccLayer = 5;
+  localparam int Cycles = 4000;
+
+  // ==========================================================================
+  // Model types
+  // ==========================================================================
+
+  typedef enum int {
+    Late,
+    Order,
+    Overflow,
+    Discard,
+    Flush,
+    EccError,
+    Corrected,
+    Reasons
+  } reason_e;
+
+  typedef enum logic [1:0] {
+    Clean,
+    Single,
+    Double
+  } error_e;
+
+  typedef struct packed {
+    lul_hit_t hit;
+    error_e   error;
+    logic     flushed;
+  } entry_t;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                            clk;
+  logic                            rst_n;
+  logic                            refresh;
+  logic                            bunch_reset;
+  logic               [Layers-1:0] layer_valid;
+  lul_hit_t           [Layers-1:0] layer_hit;
+  lul_config_t                     cfg;
+  logic                            event_valid;
+  lul_event_t                      event_data;
+  logic                            ready;
+  lul_ingest_events_t              events;
+  logic                            loss;
+
+  always #5 clk = !clk;
+
+  lul_ingest #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .refresh_i    (refresh),
+      .bunch_reset_i(bunch_reset),
+      .layer_valid_i(layer_valid),
+      .layer_hit_i  (layer_hit),
+      .config_i     (cfg),
+      .event_valid_o(event_valid),
+      .event_o      (event_data),
+      .event_ready_i(ready),
+      .events_o     (events),
+      .loss_o       (loss)
+  );
+
+  // corrupted storage words
+  logic     [HitCodeBits-1:0] corrupt_code;
+  lul_hit_t                   forged_hit;
+  logic     [HitCodeBits-1:0] forged_code;
+
+  lul_secded_enc #(
+      .DataWidth(32)
+  ) u_forge (
+      .data_i(forged_hit),
+      .code_o(forged_code)
+  );
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  int                 m_counter;
+  int                 m_phase;
+  int                 m_closed;
+  int                 m_orbit;
+  bit                 m_started;
+  entry_t             m_fifo        [       Layers] [     $];
+
+  logic               exp_valid;
+  lul_event_t         exp_event;
+  lul_ingest_events_t exp_events;
+  logic               exp_loss;
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  string              test_name;
+  int                 passed;
+  int                 failed;
+  int                 mismatches;
+  int                 cycle_count;
+  int                 tally         [int'(Reasons)] [Layers];
+  lul_event_t         seen          [            $];
+  int                 seen_disabled;
+
+  function automatic void fail(string message);
+    mismatches++;
+    if (mismatches <= PrintLimit) $error("%s: %s", test_name, message);
+  endfunction
+
+  function automatic void expect_true(bit condition, string message);
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic int total(reason_e reason);
+    int sum = 0;
+    for (int l = 0; l < Layers; l++) sum += tally[reason][l];
+    return sum;
+  endfunction
+
+  function automatic int drops();
+    return total(Late) + total(Order) + total(Overflow) + total(Discard) + total(Flush) +
+        total(EccError);
+  endfunction
+
+  function automatic bit seen_event(int crossing, logic [Layers-1:0] mask);
+    foreach (seen[i]) if (int'(seen[i].crossing) == crossing && seen[i].mask == mask) return 1;
+    return 0;
+  endfunction
+
+  task automatic begin_test(string name);
+    test_name  = name;
+    mismatches = 0;
+    seen.delete();
+    seen_disabled = 0;
+    for (int r = 0; r < Reasons; r++) for (int l = 0; l < Layers; l++) tally[r][l] = 0;
+  endtask
+
+  task automatic end_test();
+    if (mismatches == 0) begin
+      passed++;
+      $display("PASS  %s", test_name);
+    end else begin
+      failed++;
+      if (mismatches > PrintLimit)
+        $error("%s: %0d further mismatches not shown", test_name, mismatches - PrintLimit);
+      $display("FAIL  %s (%0d mismatches)", test_name, mismatches);
+    end
+  endtask
+
+  // ==========================================================================
+  // Model
+  // ==========================================================================
+
+  function automatic int distance(int from, int to, int orbit);
+    int d = (to - from) % orbit;
+    return (d < 0) ? d + orbit : d;
+  endfunction
+
+  function automatic int model_orbit();
+    return m_started ? m_orbit : int'(cfg.orbit_length);
+  endfunction
+
+  function automatic int model_open();
+    return (m_closed == model_orbit() - 1) ? 0 : m_closed + 1;
+  endfunction
+
+  // c in (from, counter], a crossing of this orbit
+  function automatic bit in_span(int from, int crossing, int orbit);
+    int d = distance(from, crossing, orbit);
+    return (crossing < orbit) && (d >= 1) && (d <= distance(from, m_counter, orbit));
+  endfunction
+
+  function automatic bit model_draining();
+    foreach (m_fifo[l]) if (m_fifo[l].size() != 0 && m_fifo[l][0].flushed) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit head_matches(int l, int open);
+    return (m_fifo[l].size() != 0) && !m_fifo[l][0].flushed && (m_fifo[l][0].error != Double) &&
+        (int'(m_fifo[l][0].hit.crossing) == open);
+  endfunction
+
+  function automatic lul_event_hit_t event_hit(lul_hit_t hit);
+    lul_event_hit_t result;
+    result.straw  = hit.straw;
+    result.drift  = hit.drift;
+    result.tot    = hit.tot;
+    result.ht     = hit.ht;
+    result.parity = ^{hit.straw, hit.drift, hit.tot, hit.ht};
+    return result;
+  endfunction
+
+  // close decision of this cycle, no state change
+  function automatic void model_close(bit ready_now, output bit close, output bit offer);
+    int open = model_open();
+    int window = (cfg.window == 0) ? 1 : int'(cfg.window);
+    int min_hits = (cfg.min_hits == 0) ? 1 : int'(cfg.min_hits);
+    int count = 0;
+    bit due, drop;
+    for (int l = 0; l < Layers; l++) count += head_matches(l, open);
+    due   = distance(open, m_counter, model_orbit()) >= window;
+    drop  = !cfg.enable || (count < min_hits);
+    close = due && !model_draining() && (ready_now || drop);
+    offer = close && !drop;
+  endfunction
+
+  function automatic bit close_now();
+    bit close, offer;
+    model_close(ready, close, offer);
+    return close;
+  endfunction
+
+  function automatic void model_reset();
+    m_counter = 0;
+    m_phase   = 0;
+    m_started = 0;
+    m_orbit   = int'(cfg.orbit_length);
+    m_closed  = m_orbit - 1;
+    foreach (m_fifo[l]) m_fifo[l].delete();
+  endfunction
+
+  function automatic void model_step();
+    int orbit = model_orbit();
+    int open = model_open();
+    int closed;
+    bit restart = m_started && (int'(cfg.orbit_length) != m_orbit);
+    bit flush;
+    bit close, offer;
+    entry_t head;
+
+    exp_event  = '0;
+    exp_events = '0;
+    model_close(ready, close, offer);
+    exp_valid = offer;
+    exp_event.crossing = crossing_t'(open);
+
+    // event
+    for (int l = 0; l < Layers; l++) begin
+      if (head_matches(l, open)) begin
+        exp_event.mask[l] = 1'b1;
+        exp_event.hits[l] = event_hit(m_fifo[l][0].hit);
+      end
+    end
+
+    // heads
+    for (int l = 0; l < Layers; l++) begin
+      bit pop = 0;
+      if (m_fifo[l].size() == 0) continue;
+      head = m_fifo[l][0];
+      if (head.flushed) begin
+        exp_events.flush[l] = 1'b1;
+        pop = 1;
+      end else if (close) begin
+        if (head.error == Double) begin
+          exp_events.ecc_error[l] = 1'b1;
+          pop = 1;
+        end else if (int'(head.hit.crossing) == open) begin
+          pop = 1;
+        end else if (!in_span(open, head.hit.crossing, orbit)) begin
+          exp_events.discard[l] = 1'b1;
+          pop = 1;
+        end
+      end
+      if (pop) begin
+        if (head.error == Single) exp_events.corrected[l] = 1'b1;
+        void'(m_fifo[l].pop_front());
+      end
+    end
+
+    // acceptance
+    closed = close ? open : m_closed;
+    for (int l = 0; l < Layers; l++) begin
+      int crossing = int'(layer_hit[l].crossing);
+      int position;
+      int newest;
+      bit live;
+      if (!layer_valid[l]) continue;
+      live     = (m_fifo[l].size() != 0) && !m_fifo[l][$].flushed;
+      position = distance(closed, crossing, orbit);
+      newest   = live ? distance(closed, m_fifo[l][$].hit.crossing, orbit) : 0;
+      if (!in_span(closed, crossing, orbit)) begin
+        exp_events.late[l] = 1'b1;
+      end else if (live && position <= newest) begin
+        exp_events.order[l] = 1'b1;
+      end else if (m_fifo[l].size() == Depth) begin
+        exp_events.overflow[l] = 1'b1;
+      end else begin
+        m_fifo[l].push_back('{hit: layer_hit[l], error: Clean, flushed: 1'b0});
+      end
+    end
+
+    exp_loss = |{exp_events.late, exp_events.order, exp_events.overflow, exp_events.discard,
+                 exp_events.flush, exp_events.ecc_error};
+
+    // flush
+    flush = restart || (bunch_reset && (m_counter != orbit - 1));
+    if (flush) begin
+      for (int l = 0; l < Layers; l++) begin
+        for (int i = 0; i < m_fifo[l].size(); i++) m_fifo[l][i].flushed = 1'b1;
+      end
+    end
+
+    // counter
+    if (bunch_reset || restart) begin
+      m_counter = 0;
+      m_phase   = 0;
+    end else begin
+      if (m_phase == 1) m_counter = (m_counter == orbit - 1) ? 0 : m_counter + 1;
+      m_phase = 1 - m_phase;
+    end
+
+    // closed pointer
+    if (flush) m_closed = int'(cfg.orbit_length) - 1;
+    else if (close) m_closed = open;
+
+    m_orbit   = int'(cfg.orbit_length);
+    m_started = 1;
+  endfunction
+
+  // ==========================================================================
+  // Cycle
+  // ==========================================================================
+
+  function automatic void compare(string name, logic [Layers-1:0] actual,
+                                  logic [Layers-1:0] expected);
+    if (actual !== expected) begin
+      fail($sformatf("cycle %0d: %s %h, expected %h", cycle_count, name, actual, expected));
+    end
+  endfunction
+
+  function automatic void check_outputs();
+    string message;
+    if (event_valid !== exp_valid) begin
+      message = $sformatf("event_valid %b, expected %b", event_valid, exp_valid);
+      fail($sformatf("cycle %0d: %s (crossing %0d)", cycle_count, message, exp_event.crossing));
+    end else if (exp_valid && (event_data !== exp_event)) begin
+      message = $sformatf("event %0d mask %h", event_data.crossing, event_data.mask);
+      fail($sformatf(
+           "cycle %0d: %s, expected %0d mask %h",
+           cycle_count,
+           message,
+           exp_event.crossing,
+           exp_event.mask
+           ));
+    end
+    compare("late", events.late, exp_events.late);
+    compare("order", events.order, exp_events.order);
+    compare("overflow", events.overflow, exp_events.overflow);
+    compare("discard", events.discard, exp_events.discard);
+    compare("flush", events.flush, exp_events.flush);
+    compare("ecc_error", events.ecc_error, exp_events.ecc_error);
+    compare("corrected", events.corrected, exp_events.corrected);
+    compare("loss", Layers'(loss), Layers'(exp_loss));
+  endfunction
+
+  function automatic void count_outputs();
+    for (int l = 0; l < Layers; l++) begin
+      tally[Late][l] += int'(events.late[l] === 1'b1);
+      tally[Order][l] += int'(events.order[l] === 1'b1);
+      tally[Overflow][l] += int'(events.overflow[l] === 1'b1);
+      tally[Discard][l] += int'(events.discard[l] === 1'b1);
+      tally[Flush][l] += int'(events.flush[l] === 1'b1);
+      tally[EccError][l] += int'(events.ecc_error[l] === 1'b1);
+      tally[Corrected][l] += int'(events.corrected[l] === 1'b1);
+    end
+    if (event_valid === 1'b1) begin
+      seen.push_back(event_data);
+      if (!cfg.enable) seen_disabled++;
+    end
+  endfunction
+
+  // Inputs change just after a rising edge and outputs are checked at the
+  // falling edge, where the model takes the same inputs.
+  task automatic step();
+    refresh = (cycle_count % int'(Cfg.refresh_period)) == 0;
+    @(negedge clk);
+    model_step();
+    check_outputs();
+    count_outputs();
+    @(posedge clk);
+    #1;
+    cycle_count++;
+    layer_valid = '0;
+    bunch_reset = 1'b0;
+  endtask
+
+  task automatic steps(int count);
+    repeat (count) step();
+  endtask
+
+  task automatic run_to(int crossing, int phase);
+    int guard = 0;
+    while (!(m_counter == crossing && m_phase == phase)) begin
+      step();
+      guard++;
+      if (guard > 20000) begin
+        fail($sformatf("counter never reached %0d", crossing));
+        return;
+      end
+    end
+  endtask
+
+  task automatic drive_hit(int layer, int crossing);
+    layer_valid[layer] = 1'b1;
+    layer_hit[layer] = '{
+        crossing: crossing_t'(crossing),
+        straw: StrawWidth'($urandom),
+        drift: DriftWidth'($urandom),
+        tot: TotWidth'($urandom),
+        ht: 1'($urandom)
+    };
+  endtask
+
+  task automatic start(int orbit, int window, int min_hits, bit enable);
+    rst_n              = 1'b0;
+    layer_valid        = '0;
+    layer_hit          = '0;
+    bunch_reset        = 1'b0;
+    refresh            = 1'b0;
+    ready              = 1'b1;
+    cfg                = '0;
+    cfg.enable         = enable;
+    cfg.window         = 3'(window);
+    cfg.min_hits       = CountWidth'(min_hits);
+    cfg.orbit_length   = crossing_t'(orbit);
+    cfg.threshold      = 8'($urandom);
+    cfg.min_ht         = CountWidth'($urandom);
+    cfg.crc_expected   = 16'($urandom);
+    cfg.alarm_mask     = 8'($urandom);
+    cfg.scrub_interval = 8'($urandom);
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cycle_count = 0;
+    model_reset();
+  endtask
+
+  // ==========================================================================
+  // Directed tests
+  // ==========================================================================
+
+  // A hit of crossing N in the cycle that closes N comes too late, one a
+  // cycle earlier is taken.
+  task automatic test_late_at_close(int window);
+    begin_test($sformatf("hit in the close cycle of its crossing, window %0d", window));
+    start(3564, window, 1, 1);
+    run_to(30, 0);
+    drive_hit(4, 30);
+    step();
+    run_to(29 + window, 1);
+    expect_true(!close_now(), "crossing 30 closes a cycle early");
+    drive_hit(2, 30);
+    step();
+    expect_true(close_now() && model_open() == 30, "crossing 30 does not close");
+    drive_hit(3, 30);
+    step();
+    steps(20);
+    expect_true(tally[Late][3] == 1, "hit in the close cycle not late");
+    expect_true(drops() == 1, "unexpected drops");
+    expect_true(seen_event(30, (1 << 2) | (1 << 4)), "event 30 missing or wrong mask");
+    end_test();
+  endtask
+
+  task automatic test_after_counter();
+    int closed;
+    begin_test("hit outside (P, counter]");
+    start(3564, 3, 1, 1);
+    run_to(100, 0);
+    closed = close_now() ? model_open() : m_closed;
+    drive_hit(1, 101);
+    drive_hit(2, 100);
+    drive_hit(3, 105);
+    drive_hit(4, 4000);
+    drive_hit(6, closed);
+    drive_hit(7, closed + 1);
+    step();
+    steps(20);
+    expect_true(
+        tally[Late][1] == 1 && tally[Late][3] == 1 && tally[Late][4] == 1 && tally[Late][6] == 1,
+        "late hits not dropped");
+    expect_true(drops() == 4, "unexpected drops");
+    expect_true(seen_event(100, 1 << 2), "event 100 missing");
+    expect_true(seen_event(closed + 1, 1 << 7), "event after the closed pointer missing");
+    end_test();
+  endtask
+
+  task automatic test_order();
+    begin_test("same crossing twice on a layer");
+    start(3564, 4, 1, 1);
+    run_to(50, 0);
+    drive_hit(6, 50);
+    drive_hit(8, 50);
+    step();
+    drive_hit(6, 50);
+    step();
+    drive_hit(6, 49);
+    step();
+    drive_hit(6, 51);
+    step();
+    steps(20);
+    expect_true(tally[Order][6] == 2, "repeated or older crossing not dropped as order");
+    expect_true(drops() == 2, "unexpected drops");
+    expect_true(seen_event(50, (1 << 6) | (1 << 8)), "event 50 missing");
+    expect_true(seen_event(51, 1 << 6), "event 51 missing");
+    end_test();
+  endtask
+
+  task automatic test_overflow();
+    begin_test("FIFO overflow with event_ready_i low");
+    start(3564, 2, 1, 1);
+    ready = 1'b0;
+    run_to(10, 0);
+    for (int i = 0; i < Depth + 2; i++) begin
+      drive_hit(7, 10 + i);
+      steps(2);
+    end
+    expect_true(tally[Overflow][7] == 2, "full FIFO took a hit");
+    expect_true(seen.size() == 0, "event offered without ready");
+
+    // full, but the head leaves in the same cycle
+    ready = 1'b1;
+    drive_hit(7, m_counter);
+    step();
+    steps(40);
+    expect_true(tally[Overflow][7] == 2, "hit refused although the head left");
+    expect_true(seen.size() == Depth + 1, "wrong number of events");
+    for (int i = 0; i < Depth; i++) begin
+      expect_true(seen_event(10 + i, 1 << 7), $sformatf("event %0d missing", 10 + i));
+    end
+    expect_true(drops() == 2, "unexpected drops");
+    end_test();
+  endtask
+
+  task automatic test_orbit_wraps();
+    int orbit_number = 0;
+    int expected = 0;
+    int previous = 0;
+    begin_test("sparse hits across orbit wraps");
+    start(16, 3, 1, 1);
+    while (orbit_number < 5) begin
+      if (m_phase == 0) begin
+        case (m_counter)
+          0: begin
+            drive_hit(2, 0);
+            drive_hit(10, 16);
+            drive_hit(11, 17);
+          end
+          5: drive_hit(0, 5);
+          9: if (orbit_number % 2 == 1) drive_hit(3, 9);
+          15: drive_hit(1, 15);
+          default: ;
+        endcase
+        if (m_counter == 0 || m_counter == 5 || m_counter == 15 ||
+            (m_counter == 9 && orbit_number % 2 == 1))
+          expected++;
+      end
+      previous = m_counter;
+      step();
+      if (m_counter == 0 && previous != 0) orbit_number++;
+    end
+    steps(20);
+    expect_true(total(Late) == 10 && tally[Late][10] == 5 && tally[Late][11] == 5,
+                "crossings beyond the orbit taken");
+    expect_true(drops() == 10, "hits dropped across the wrap");
+    expect_true(seen.size() == expected, $sformatf("%0d events, expected %0d", seen.size(), expected
+                ));
+    expect_true(seen_event(15, 1 << 1) && seen_event(0, 1 << 2), "wrap events missing");
+    end_test();
+  endtask
+
+  task automatic test_bunch_reset();
+    begin_test("out-of-phase bunch reset");
+    start(3564, 4, 1, 1);
+    ready = 1'b0;
+    run_to(40, 0);
+    drive_hit(0, 40);
+    step();
+    run_to(41, 0);
+    drive_hit(0, 41);
+    drive_hit(1, 41);
+    drive_hit(3, 41);
+    step();
+    run_to(42, 0);
+    drive_hit(0, 42);
+    drive_hit(3, 42);
+    step();
+    run_to(43, 1);
+    bunch_reset = 1'b1;
+    step();
+    expect_true(m_counter == 0 && m_phase == 0, "model counter not cleared");
+
+    // new hits queue behind the entries still leaving
+    ready = 1'b1;
+    drive_hit(0, 0);
+    drive_hit(5, 0);
+    step();
+    run_to(1, 0);
+    drive_hit(0, 1);
+    step();
+    steps(30);
+    expect_true(tally[Flush][0] == 3 && tally[Flush][1] == 1 && tally[Flush][3] == 2,
+                "flush pulses differ from the entries held");
+    expect_true(drops() == 6, "unexpected drops");
+    expect_true(seen_event(0, (1 << 0) | (1 << 5)), "event 0 after the reset missing");
+    expect_true(seen_event(1, 1 << 0), "event 1 after the reset missing");
+    expect_true(seen.size() == 2, "events from before the reset offered");
+    end_test();
+
+    begin_test("in-phase bunch reset");
+    start(50, 4, 1, 1);
+    run_to(48, 0);
+    drive_hit(0, 48);
+    step();
+    run_to(49, 1);
+    drive_hit(1, 49);
+    bunch_reset = 1'b1;
+    step();
+    steps(20);
+    expect_true(drops() == 0, "in-phase reset dropped hits");
+    expect_true(seen_event(48, 1 << 0) && seen_event(49, 1 << 1), "events across the reset");
+    end_test();
+  endtask
+
+  task automatic test_enable();
+    int enabled_at = -1;
+    begin_test("disable and enable");
+    start(40, 2, 1, 1);
+    for (int i = 0; i < 180; i++) begin
+      if (m_phase == 0) drive_hit(9, m_counter);
+      if (i == 41) cfg.enable = 1'b0;
+      if (i == 100) cfg.enable = 1'b1;
+      if (i == 100) enabled_at = seen.size();
+      step();
+    end
+    expect_true(drops() == 0, "hits dropped");
+    expect_true(seen_disabled == 0, "event offered while disabled");
+    expect_true(enabled_at > 0 && seen.size() > enabled_at, "no events after enabling");
+    for (int i = 1; i < seen.size(); i++) begin
+      if (i != enabled_at)
+        expect_true(int'(seen[i].crossing) == (int'(seen[i-1].crossing) + 1) % 40,
+                    "events not consecutive");
+    end
+    end_test();
+  endtask
+
+  task automatic test_single_error();
+    begin_test("single-bit error in a FIFO entry");
+    start(3564, 5, 1, 1);
+    run_to(60, 0);
+    drive_hit(EccLayer, 60);
+    step();
+    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] ^ (HitCodeBits'(1) << 27);
+    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = corrupt_code;
+    m_fifo[EccLayer][0].error = Single;
+    step();
+    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
+    run_to(61, 0);
+    drive_hit(EccLayer, 61);
+    step();
+    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1] ^ (HitCodeBits'(1) << 35);
+    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1] = corrupt_code;
+    m_fifo[EccLayer][1].error = Single;
+    step();
+    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1];
+    steps(30);
+    expect_true(tally[Corrected][EccLayer] == 2, "corrections not reported");
+    expect_true(seen_event(60, 1 << EccLayer) && seen_event(61, 1 << EccLayer),
+                "corrected hits missing from the events");
+    expect_true(drops() == 0, "unexpected drops");
+
+    // a corrected entry that leaves through a flush
+    run_to(90, 0);
+    drive_hit(EccLayer, 90);
+    step();
+    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2] ^ HitCodeBits'(1);
+    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2] = corrupt_code;
+    m_fifo[EccLayer][0].error = Single;
+    step();
+    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2];
+    bunch_reset = 1'b1;
+    step();
+    steps(5);
+    expect_true(tally[Corrected][EccLayer] == 3 && tally[Flush][EccLayer] == 1,
+                "flushed entry not reported as corrected");
+    end_test();
+  endtask
+
+  task automatic test_double_error();
+    begin_test("double-bit error in a FIFO entry");
+    start(3564, 5, 1, 1);
+    run_to(70, 0);
+    drive_hit(EccLayer, 70);
+    drive_hit(EccLayer + 1, 70);
+    step();
+    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] ^
+        ((HitCodeBits'(1) << 3) | (HitCodeBits'(1) << 20));
+    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = corrupt_code;
+    m_fifo[EccLayer][0].error = Double;
+    step();
+    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
+
+    // The next close pops the entry, so an older crossing than the one it
+    // held is taken in that cycle.
+    while (!close_now()) step();
+    drive_hit(EccLayer, 68);
+    step();
+    steps(30);
+    expect_true(tally[EccError][EccLayer] == 1, "uncorrectable entry not reported");
+    expect_true(seen_event(68, 1 << EccLayer), "event 68 missing");
+    expect_true(seen_event(70, 1 << (EccLayer + 1)), "event 70 wrong");
+    expect_true(drops() == 1, "unexpected drops");
+    end_test();
+  endtask
+
+  // The forged heads break the FIFO invariant on purpose, so they are placed
+  // while the close stalls and are discarded by the next close, before the
+  // head check after a close can see them. Crossing 101 lies beyond the
+  // orbit but within the span when counted from 98.
+  task automatic test_impossible_head();
+    begin_test("valid codewords of impossible crossings at the heads");
+    start(100, 3, 1, 1);
+    run_to(98, 0);
+    drive_hit(EccLayer, 98);
+    drive_hit(EccLayer + 1, 98);
+    drive_hit(EccLayer + 2, 98);
+    ready = 1'b0;
+    step();
+    steps(10);
+    forged_hit = '{crossing: crossing_t'(50), straw: 8'h5a, drift: 5'h3, tot: 6'h11, ht: 1'b1};
+    #1;
+    corrupt_code = forged_code;
+    force dut.g_layer[EccLayer+2].u_layer.u_fifo.storage_q[0] = corrupt_code;
+    m_fifo[EccLayer+2][0].hit = forged_hit;
+    forged_hit.crossing = 101;
+    #1;
+    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = forged_code;
+    m_fifo[EccLayer][0].hit = forged_hit;
+    step();
+    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
+    release dut.g_layer[EccLayer+2].u_layer.u_fifo.storage_q[0];
+    ready = 1'b1;
+    steps(30);
+    expect_true(tally[Discard][EccLayer] == 1 && tally[Discard][EccLayer+2] == 1,
+                "impossible heads not discarded");
+    expect_true(seen_event(98, 1 << (EccLayer + 1)), "event 98 wrong");
+    expect_true(drops() == 2, "unexpected drops");
+    end_test();
+  endtask
+
+  // A stall longer than the orbit brings the counter round to the closed
+  // pointer. The window is then empty, and one crossing later the new
+  // orbit's hits alias onto the pending crossing.
+  task automatic test_lap();
+    begin_test("counter laps the closed pointer during a stall");
+    start(24, 2, 1, 1);
+    ready = 1'b0;
+    run_to(10, 0);
+    drive_hit(0, 10);
+    step();
+    run_to(9, 0);
+    expect_true(m_closed == 9, "closed pointer moved during the stall");
+    drive_hit(1, 9);
+    drive_hit(2, 5);
+    step();
+    run_to(10, 0);
+    drive_hit(3, 10);
+    drive_hit(0, 10);
+    step();
+    ready = 1'b1;
+    steps(20);
+    expect_true(tally[Late][1] == 1 && tally[Late][2] == 1, "hits taken with an empty window");
+    expect_true(tally[Order][0] == 1, "repeated crossing not dropped");
+    expect_true(drops() == 3, "unexpected drops");
+    expect_true(seen_event(10, (1 << 0) | (1 << 3)), "event 10 wrong");
+    end_test();
+  endtask
+
+  task automatic test_orbit_change();
+    begin_test("orbit length change while disabled");
+    start(3564, 7, 1, 0);
+    run_to(30, 0);
+    drive_hit(0, 30);
+    drive_hit(1, 30);
+    step();
+    run_to(31, 0);
+    drive_hit(0, 31);
+    step();
+    cfg.orbit_length = 100;
+    step();
+    expect_true(m_counter == 0, "model counter not restarted");
+    steps(4);
+    cfg.enable = 1'b1;
+    for (int i = 0; i < 420; i++) begin
+      if (m_phase == 0 && (m_counter == 99 || m_counter == 0 || m_counter == 50))
+        drive_hit(4, m_counter);
+      step();
+    end
+    steps(20);
+    expect_true(total(Flush) == 3, "entries not flushed at the orbit change");
+    expect_true(drops() == 3, "unexpected drops");
+    expect_true(seen_event(99, 1 << 4) && seen_event(0, 1 << 4), "no events at the new wrap");
+    foreach (seen[i]) expect_true(seen[i].crossing < 100, "crossing beyond the new orbit");
+    end_test();
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+
+  function automatic int pick_crossing(int window);
+    int orbit = model_orbit();
+    int choice = $urandom_range(99);
+    if (choice < 80) return (m_counter - int'($urandom_range(window + 2)) + 2 * orbit) % orbit;
+    if (choice < 85) return (m_counter + 1 + $urandom_range(2)) % orbit;
+    if (choice < 95) return $urandom_range(orbit - 1);
+    return $urandom_range(4095);
+  endfunction
+
+  task automatic test_random(int orbit, int hit_percent, int ready_percent);
+    int window = $urandom_range(7, 1);
+    int hold = 0;
+    int target;
+    begin_test(
+        $sformatf(
+        "random traffic, orbit %0d, hits %0d%%, ready %0d%%", orbit, hit_percent, ready_percent));
+    start(orbit, window, $urandom_range(3), 1);
+    for (int i = 0; i < Cycles; i++) begin
+      // back-pressure in bursts, never long enough for the counter to lap
+      if (hold > 0) hold--;
+      else if ($urandom_range(99) >= ready_percent) hold = $urandom_range(12);
+      ready = (hold == 0);
+      if (distance(m_closed, m_counter, model_orbit()) >= model_orbit() / 2) ready = 1'b1;
+
+      target = pick_crossing(window);
+      for (int l = 0; l < Layers; l++) begin
+        if ($urandom_range(99) < hit_percent)
+          drive_hit(l, ($urandom_range(3) == 0) ? pick_crossing(window) : target);
+      end
+
+      // rare resets and configuration changes
+      if ($urandom_range(999) == 0) bunch_reset = 1'b1;
+      if (m_counter == model_orbit() - 1 && $urandom_range(3) == 0) bunch_reset = 1'b1;
+      if ($urandom_range(499) == 0) cfg.min_hits = CountWidth'($urandom_range(4));
+      if ($urandom_range(499) == 0) cfg.window = 3'($urandom_range(7, 1));
+      if ($urandom_range(299) == 0) cfg.enable = !cfg.enable;
+      if (!cfg.enable && orbit < 1000 && $urandom_range(199) == 0)
+        cfg.orbit_length = crossing_t'($urandom_range(80, 24));
+      step();
+    end
+    ready = 1'b1;
+    steps(60);
+    expect_true(total(Late) > 0 && total(Order) > 0 && seen.size() > 0, "random traffic too thin");
+    end_test();
+    $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded",
+             seen.size(), total(Late), total(Order), total(Overflow), total(Flush), total(Discard));
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    clk         = 1'b0;
+    rst_n       = 1'b0;
+    passed      = 0;
+    failed      = 0;
+    cycle_count = 0;
+    forged_hit  = '0;
+    ready       = 1'b1;
+    cfg         = '0;
+
+    test_late_at_close(1);
+    test_late_at_close(7);
+    test_after_counter();
+    test_order();
+    test_overflow();
+    test_orbit_wraps();
+    test_bunch_reset();
+    test_enable();
+    test_single_error();
+    test_double_error();
+    test_impossible_head();
+    test_lap();
+    test_orbit_change();
+    test_random(37, 10, 80);
+    test_random(24, 30, 60);
+    test_random(64, 5, 95);
+    test_random(3564, 20, 70);
+    test_random(3564, 50, 40);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,249 @@
+// ============================================================================
+// lul_ingest.sv : hit ingest, crossing counter and event aligner
+// ============================================================================
+
+module lul_ingest #(
+    parameter lul_pkg::lul_cfg_t Cfg = lul_pkg::LulCfgBarrel
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              refresh_i,
+    input  logic                                              bunch_reset_i,
+    input  logic                        [lul_pkg::Layers-1:0] layer_valid_i,
+    input  lul_pkg::lul_hit_t           [lul_pkg::Layers-1:0] layer_hit_i,
+    // threshold, min_ht and the parameter fields belong to other units
+    // verilator lint_off UNUSEDSIGNAL
+    input  lul_pkg::lul_config_t                              config_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                              event_valid_o,
+    output lul_pkg::lul_event_t                               event_o,
+    input  logic                                              event_ready_i,
+    output lul_pkg::lul_ingest_events_t                       events_o,
+    output logic                                              loss_o
+);
+
+  localparam int unsigned Layers = lul_pkg::Layers;
+
+  typedef lul_pkg::crossing_t crossing_t;
+  typedef logic [lul_pkg::CountWidth-1:0] hit_count_t;
+
+  // ==========================================================================
+  // Orbit length
+  // ==========================================================================
+
+  // The orbit length in use is held so that a change restarts the counter
+  // with the old length still applied for that one cycle. The first cycle
+  // after reset takes the configured length directly without a restart.
+  logic      started_q;
+  crossing_t orbit_q;
+  crossing_t orbit;
+  crossing_t orbit_last;
+  logic      orbit_changed;
+  logic      restart;
+
+  assign orbit_changed = (config_i.orbit_length != orbit_q);
+  assign restart       = started_q && orbit_changed;
+  assign orbit         = started_q ? orbit_q : config_i.orbit_length;
+  assign orbit_last    = orbit - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (!started_q) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orbit_q <= crossing_t'(lul_pkg::DefaultOrbit);
+    end else if (orbit_changed) begin
+      orbit_q <= config_i.orbit_length;
+    end
+  end
+
+  // ==========================================================================
+  // Crossing counter
+  // ==========================================================================
+
+  crossing_t counter_q;
+  crossing_t counter_d;
+  logic      phase_q;
+  logic      phase_d;
+  logic      counter_last;
+  logic      counter_zero;
+  logic      flush;
+
+  assign counter_last = (counter_q == orbit_last);
+  assign counter_zero = bunch_reset_i || restart;
+  assign flush        = restart || (bunch_reset_i && !counter_last);
+
+  assign phase_d      = !counter_zero && !phase_q;
+  assign counter_d    = (counter_zero || counter_last) ? '0 : counter_q + 1'b1;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_phase (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (1'b1),
+      .refresh_i(refresh_i),
+      .d_i      (phase_d),
+      .q_o      (phase_q)
+  );
+
+  lul_tmr_reg #(
+      .T         (crossing_t),
+      .ResetValue(crossing_t'(0))
+  ) u_counter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (counter_zero || phase_q),
+      .refresh_i(refresh_i),
+      .d_i      (counter_d),
+      .q_o      (counter_q)
+  );
+
+  // ==========================================================================
+  // Closed pointer
+  // ==========================================================================
+
+  // Held as N = P + 1, the oldest open crossing. Its reset and flush value 0
+  // stands for P = L - 1 whatever the orbit length.
+  crossing_t open_q;
+  crossing_t open_d;
+  crossing_t wrap;
+  crossing_t span;
+  logic      lapped;
+  logic      close;
+
+  assign open_d = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
+  assign wrap   = orbit - open_q;
+  assign span   = (counter_q < open_q) ? counter_q + wrap : counter_q - open_q;
+  assign lapped = (span == orbit_last);
+
+  lul_tmr_reg #(
+      .T         (crossing_t),
+      .ResetValue(crossing_t'(0))
+  ) u_open (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (flush || close),
+      .refresh_i(refresh_i),
+      .d_i      (open_d),
+      .q_o      (open_q)
+  );
+
+  // ==========================================================================
+  // Layers
+  // ==========================================================================
+
+  logic [Layers-1:0] match;
+  logic [Layers-1:0] draining;
+  lul_pkg::lul_event_hit_t [Layers-1:0] hits;
+
+  for (genvar l = 0; l < Layers; l++) begin : g_layer
+    lul_ingest_layer #(
+        .Depth(Cfg.elastic_depth)
+    ) u_layer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (layer_valid_i[l]),
+        .hit_i      (layer_hit_i[l]),
+        .orbit_i    (orbit),
+        .open_i     (open_q),
+        .wrap_i     (wrap),
+        .span_i     (span),
+        .lapped_i   (lapped),
+        .close_i    (close),
+        .flush_i    (flush),
+        .match_o    (match[l]),
+        .hit_o      (hits[l]),
+        .draining_o (draining[l]),
+        .late_o     (events_o.late[l]),
+        .order_o    (events_o.order[l]),
+        .overflow_o (events_o.overflow[l]),
+        .discard_o  (events_o.discard[l]),
+        .flush_o    (events_o.flush[l]),
+        .ecc_error_o(events_o.ecc_error[l]),
+        .corrected_o(events_o.corrected[l])
+    );
+  end
+
+  // ==========================================================================
+  // Close
+  // ==========================================================================
+
+  logic       [2:0] window;
+  hit_count_t       hit_count;
+  hit_count_t       min_hits;
+  logic             due;
+  logic             drop_event;
+
+  always_comb begin
+    hit_count = '0;
+    for (int l = 0; l < Layers; l++) begin
+      hit_count = hit_count + hit_count_t'(match[l]);
+    end
+  end
+
+  // A window of 0 is out of range and acts as 1, so a crossing never
+  // closes before the counter has passed it.
+  assign window = (config_i.window == '0) ? 3'd1 : config_i.window;
+  assign min_hits = (config_i.min_hits == '0) ? hit_count_t'(1) : config_i.min_hits;
+  assign due = (span >= crossing_t'(window));
+  assign drop_event = !config_i.enable || (hit_count < min_hits);
+
+  // A close waits while any FIFO still drains a flush, because the drained
+  // entries hide the heads that belong to the crossing.
+  assign close = due && !(|draining) && (event_ready_i || drop_event);
+
+  assign event_valid_o = close && !drop_event;
+  assign event_o = '{crossing: open_q, mask: match, hits: hits};
+
+  assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
+                           events_o.flush, events_o.ecc_error};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // reset read as data in the disable condition, simulation only
+  /* verilator lint_off SYNCASYNCNET */
+  a_event_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_o |-> event_ready_i)
+  else $error("lul_ingest: event offered without ready");
+
+  hit_count_t offered_hits;
+  crossing_t  offered_q;
+
+  assign offered_hits = hit_count_t'($countones(event_o.mask));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= '0;
+    end else if (event_valid_o) begin
+      offered_q <= event_o.crossing;
+    end
+  end
+
+  a_event_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o |-> config_i.enable && (offered_hits >= min_hits))
+  else $error("lul_ingest: event offered below the hit minimum or while disabled");
+
+  a_event_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o && !flush |=> !event_valid_o || (event_o.crossing != offered_q))
+  else $error("lul_ingest: crossing offered twice");
+
+  a_orbit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (counter_q <= orbit_last) && (open_q <= orbit_last))
+  else $error("lul_ingest: counter or closed pointer outside the orbit");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
