@@ -1,0 +1,10 @@
+rtl/lul_pkg.sv
+rtl/prim/lul_sync.sv
+rtl/prim/lul_tmr_reg.sv
+rtl/prim/lul_secded_enc.sv
+rtl/prim/lul_secded_dec.sv
+rtl/prim/lul_crc16.sv
+rtl/lul_param_store.sv
+rtl/lul_regfile.sv
+rtl/lul_i2c_target.sv
+dv/unit/i2c/tb_i2c.sv

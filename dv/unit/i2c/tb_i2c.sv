@@ -1,0 +1,1012 @@
+// ============================================================================
+// tb_i2c.sv : I2C target and register file driven over the bus
+// ============================================================================
+
+module tb_i2c;
+  import lul_pkg::*;
+
+  localparam lul_cfg_t Cfg = LulCfgBarrel;
+  localparam logic [2:0] AddressSel = 3'b101;
+  localparam logic [6:0] TargetAddress = {4'b1010, AddressSel};
+  localparam real GlitchWidth = 30.0;  // under the four-cycle filter
+  localparam int unsigned MaxCheck = 64;
+
+  // register addresses
+  localparam int unsigned AddrId = 'h0000;
+  localparam int unsigned AddrControl = 'h0004;
+  localparam int unsigned AddrStatus = 'h0005;
+  localparam int unsigned AddrBank = 'h0006;
+  localparam int unsigned AddrAlarmMask = 'h0007;
+  localparam int unsigned AddrThreshold = 'h0008;
+  localparam int unsigned AddrMinHits = 'h0009;
+  localparam int unsigned AddrMinHt = 'h000A;
+  localparam int unsigned AddrWindow = 'h000B;
+  localparam int unsigned AddrOrbitLo = 'h000C;
+  localparam int unsigned AddrOrbitHi = 'h000D;
+  localparam int unsigned AddrCrcLo = 'h000E;
+  localparam int unsigned AddrCrcHi = 'h000F;
+  localparam int unsigned AddrScrub = 'h0010;
+  localparam int unsigned AddrDrop = 'h0100;
+  localparam int unsigned AddrLate = 'h0140;
+  localparam int unsigned AddrOrder = 'h0142;
+  localparam int unsigned AddrOverflow = 'h0144;
+  localparam int unsigned AddrDiscard = 'h0146;
+  localparam int unsigned AddrFlush = 'h0148;
+  localparam int unsigned AddrFifoEcc = 'h014A;
+  localparam int unsigned AddrCandidates = 'h0150;
+  localparam int unsigned AddrDecisions = 'h0162;
+  localparam int unsigned AddrRoad = 'h0400;
+  localparam int unsigned AddrParam = 'h0800;
+
+  // ==========================================================================
+  // Bus, devices and models of the neighbours
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // The clock period is 10 time units, 12.5 ns at 80 MHz, and bus times are
+  // given in nanoseconds.
+  localparam real UnitsPerNs = 0.8;
+
+  always #5 clk = ~clk;
+
+  task automatic wait_ns(real time_ns);
+    #(time_ns * UnitsPerNs);
+  endtask
+
+  // Open drain: a line is low while anyone pulls it. A glitch inverts the line.
+  logic controller_scl_low = 1'b0;
+  logic controller_sda_low = 1'b0;
+  logic scl_glitch = 1'b0;
+  logic sda_glitch = 1'b0;
+  logic sda_oe;
+  wire  scl_bus = !controller_scl_low ^ scl_glitch;
+  wire  sda_bus = !(controller_sda_low || sda_oe) ^ sda_glitch;
+
+  // A slow falling SCL edge reaches the target late, so SDA changed with a
+  // zero hold time moves before the target sees SCL low.
+  real  scl_fall_lag = 0.0;
+  logic scl_target = 1'b1;
+
+  always @(scl_bus) begin
+    if (scl_bus || scl_fall_lag == 0.0) scl_target = scl_bus;
+    else scl_target <= #(scl_fall_lag * UnitsPerNs) scl_bus;
+  end
+
+  lul_reg_req_t                     reg_req;
+  lul_reg_rsp_t                     reg_rsp;
+  lul_config_t                      config_q;
+  logic                             reload;
+  lul_road_write_t                  road_write;
+  logic                             road_write_ready = 1'b1;
+  logic            [           5:0] road_read_index;
+  lul_road_t                        road_read;
+  lul_param_req_t                   param_req;
+  lul_param_rsp_t                   param_rsp;
+  lul_status_t                      status;
+  lul_status_t                      status_drive = '0;
+  logic                             alarm;
+
+  logic            [     Slots-1:0] slot_busy = '0;
+  logic            [     Slots-1:0] slot_bank = '0;
+  logic                             bank_active;
+  logic                             bank_valid;
+  logic                             checking;
+  logic                             shadow_held;
+  logic                             reload_done;
+  logic                             reload_failed;
+  logic                             write_refused;
+  logic                             fetch_single;
+  logic                             fetch_double;
+  lul_fetch_rsp_t  [Cfg.copies-1:0] fetch_rsp;
+
+  lul_i2c_target u_target (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .scl_i        (scl_target),
+      .sda_i        (sda_bus),
+      .sda_oe_o     (sda_oe),
+      .address_sel_i(AddressSel),
+      .reg_req_o    (reg_req),
+      .reg_rsp_i    (reg_rsp)
+  );
+
+  lul_regfile #(
+      .Cfg(Cfg)
+  ) u_regfile (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .reg_req_i         (reg_req),
+      .reg_rsp_o         (reg_rsp),
+      .config_o          (config_q),
+      .reload_o          (reload),
+      .road_write_o      (road_write),
+      .road_write_ready_i(road_write_ready),
+      .road_read_index_o (road_read_index),
+      .road_read_i       (road_read),
+      .param_req_o       (param_req),
+      .param_rsp_i       (param_rsp),
+      .status_i          (status),
+      .alarm_o           (alarm)
+  );
+
+  lul_param_store #(
+      .Cfg(Cfg)
+  ) u_param_store (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .refresh_i      (1'b0),
+      .fetch_i        ('0),
+      .fetch_o        (fetch_rsp),
+      .host_req_i     (param_req),
+      .host_rsp_o     (param_rsp),
+      .reload_i       (reload),
+      .crc_expected_i (config_q.crc_expected),
+      .slot_busy_i    (slot_busy),
+      .slot_bank_i    (slot_bank),
+      .bank_active_o  (bank_active),
+      .bank_valid_o   (bank_valid),
+      .checking_o     (checking),
+      .shadow_held_o  (shadow_held),
+      .reload_done_o  (reload_done),
+      .reload_failed_o(reload_failed),
+      .write_refused_o(write_refused),
+      .fetch_single_o (fetch_single),
+      .fetch_double_o (fetch_double)
+  );
+
+  // An increment of DECISIONS in the cycle of a CLEAR write, or one cycle later.
+  typedef enum int {
+    ClashNone,
+    ClashSame,
+    ClashNext
+  } clash_e;
+
+  clash_e clash_mode = ClashNone;
+  logic   clear_seen;
+  logic   clear_seen_q = 1'b0;
+  logic   clash_pulse;
+
+  assign clear_seen = reg_req.valid && reg_req.write && reg_req.addr == 16'(AddrControl)
+                    && reg_req.wdata[2];
+  assign clash_pulse = (clash_mode == ClashSame && clear_seen)
+                     || (clash_mode == ClashNext && clear_seen_q);
+
+  always @(posedge clk) clear_seen_q <= clear_seen;
+
+  always_comb begin
+    status               = status_drive;
+    status.decision_sent = status_drive.decision_sent | clash_pulse;
+    status.reload_done   = reload_done;
+    status.reload_failed = reload_failed;
+    status.write_refused = write_refused;
+    status.param_double  = fetch_double;
+    status.param_single  = fetch_single;
+    status.bank_active   = bank_active;
+    status.bank_valid    = bank_valid;
+    status.checking      = checking;
+    status.shadow_held   = shadow_held;
+  end
+
+  // road builder: table of committed entries, writes taken while ready
+  lul_road_t road_table[Roads];
+  int unsigned road_writes_taken = 0;
+  int unsigned road_parity_errors = 0;
+
+  initial foreach (road_table[r]) road_table[r] = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && road_write.valid && road_write_ready) begin
+      road_table[road_write.index] <= road_write.entry;
+      road_writes_taken++;
+      if (^road_write.entry) road_parity_errors++;
+    end
+  end
+
+  assign road_read = road_table[road_read_index];
+
+  // ==========================================================================
+  // Checks and models
+  // ==========================================================================
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // The target may move SDA only while SCL is low.
+  int unsigned sda_high_phase_changes = 0;
+
+  always @(sda_oe) begin
+    if (rst_n && scl_bus) sda_high_phase_changes++;
+  end
+
+  // road write held with stable contents until taken
+  int unsigned road_write_unstable = 0;
+  lul_road_write_t road_write_last;
+
+  always @(posedge clk) begin
+    if (rst_n && road_write_last.valid && road_write != road_write_last) road_write_unstable++;
+    road_write_last <= (road_write.valid && !road_write_ready) ? road_write : '0;
+  end
+
+  lul_config_t       model_config;
+  logic        [7:0] model_status = '0;
+  int unsigned       model_counter       [int unsigned];
+  logic        [7:0] model_bank          [2]            [ParamBytes];
+  logic              model_active = 1'b0;
+  int unsigned       model_pointer = 0;
+
+  function automatic void reset_models();
+    model_config = '{
+        enable: 1'b0,
+        threshold: 8'h80,
+        min_hits: 6'd8,
+        min_ht: 6'd0,
+        window: 3'd1,
+        orbit_length: 12'd3564,
+        crc_expected: 16'h0000,
+        alarm_mask: 8'h00,
+        scrub_interval: 8'd16
+    };
+    for (int unsigned l = 0; l < Layers; l++) model_counter[AddrDrop+2*l] = 0;
+    for (int unsigned a = AddrLate; a <= AddrFifoEcc; a += 2) model_counter[a] = 0;
+    for (int unsigned a = AddrCandidates; a <= AddrDecisions; a += 2) model_counter[a] = 0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned a = 0; a < ParamBytes; a++) model_bank[b][a] = '0;
+    end
+  endfunction
+
+  function automatic void count(int unsigned addr, int unsigned amount);
+    model_counter[addr] = (model_counter[addr] + amount > 'hFFFF) ? 'hFFFF
+                                                                 : model_counter[addr] + amount;
+  endfunction
+
+  function automatic int unsigned ones(logic [Layers-1:0] bits);
+    int unsigned total = 0;
+    for (int unsigned i = 0; i < Layers; i++) total += bits[i];
+    return total;
+  endfunction
+
+  // Counters and STATUS as the register map defines them.
+  function automatic void model_pulse(lul_status_t s);
+    lul_ingest_events_t e = s.ingest;
+    for (int unsigned l = 0; l < Layers; l++) begin
+      count(AddrDrop + 2 * l,
+            e.late[l] + e.order[l] + e.overflow[l] + e.discard[l] + e.flush[l] + e.ecc_error[l]);
+    end
+    count(AddrLate, ones(e.late));
+    count(AddrOrder, ones(e.order));
+    count(AddrOverflow, ones(e.overflow));
+    count(AddrDiscard, ones(e.discard));
+    count(AddrFlush, ones(e.flush));
+    count(AddrFifoEcc, ones(e.ecc_error));
+    count('h0150, s.cand_accepted);
+    count('h0152, s.cand_overflow);
+    count('h0154, s.event_parity);
+    count('h0156, s.road_done);
+    count('h0158, s.road_aborted);
+    count('h015A, s.mismatch);
+    count('h015C, s.param_double);
+    count('h015E, s.param_single);
+    count('h0160, s.input_error);
+    count('h0162, s.decision_sent);
+    model_status[2] |= s.param_double;
+    model_status[3] |= s.mismatch;
+    model_status[4] |= s.input_error;
+    model_status[5] |= s.road_parity;
+    model_status[6] |= s.cand_overflow;
+    model_status[7] |= |{e.late, e.order, e.overflow, e.discard, e.flush, e.ecc_error};
+  endfunction
+
+  task automatic pulse(lul_status_t s);
+    @(negedge clk);
+    status_drive = s;
+    @(negedge clk);
+    status_drive = '0;
+    model_pulse(s);
+  endtask
+
+  function automatic lul_status_t random_status();
+    lul_status_t s = '0;
+    s.ingest.late = $urandom & $urandom;
+    s.ingest.order = $urandom & $urandom & $urandom;
+    s.ingest.overflow = $urandom & $urandom & $urandom;
+    s.ingest.discard = $urandom & $urandom;
+    s.ingest.flush = $urandom & $urandom & $urandom;
+    s.ingest.ecc_error = $urandom & $urandom & $urandom & $urandom;
+    s.ingest.corrected = $urandom;
+    {s.event_parity, s.cand_accepted, s.cand_overflow, s.road_done, s.road_aborted,
+     s.mismatch, s.input_error, s.decision_sent} = 8'($urandom);
+    return s;
+  endfunction
+
+  function automatic logic [15:0] crc_bank(logic bank);
+    logic [15:0] crc = 16'hFFFF;
+    for (int unsigned a = 0; a < ParamBytes; a++) begin
+      crc ^= {model_bank[bank][a], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  // ==========================================================================
+  // Bus controller
+  // ==========================================================================
+
+  typedef struct {
+    real low;          // SCL low
+    real high;         // SCL high
+    real hold;         // SDA change after the falling SCL edge
+    real setup_start;  // SCL high before a repeated START
+    real hold_start;   // SDA low before SCL falls after START
+    real setup_stop;   // SCL high before STOP
+    real bus_free;     // idle after STOP
+  } bus_timing_t;
+
+  // 1 MHz keeps most of the run short, the two standard modes run once each.
+  localparam bus_timing_t TimingQuick = '{600.0, 400.0, 100.0, 400.0, 400.0, 400.0, 600.0};
+  localparam bus_timing_t TimingFast = '{1300.0, 1200.0, 0.0, 600.0, 600.0, 600.0, 1300.0};
+  localparam bus_timing_t TimingStandard = '{4700.0, 5300.0, 300.0, 4700.0, 4000.0, 4000.0, 4700.0};
+
+  bus_timing_t timing = TimingQuick;
+  bit          glitches = 1'b0;
+
+  task automatic glitch(ref logic line);
+    line = 1'b1;
+    wait_ns(GlitchWidth);
+    line = 1'b0;
+  endtask
+
+  // Spikes in the middle of each phase: SCL high while low, SDA and SCL low
+  // while high, each shorter than the filter.
+  task automatic low_phase();
+    if (glitches) begin
+      wait_ns(timing.low / 2 - timing.hold);
+      glitch(scl_glitch);
+      wait_ns(timing.low / 2 - GlitchWidth);
+    end else begin
+      wait_ns(timing.low - timing.hold);
+    end
+  endtask
+
+  task automatic high_phase(output bit value);
+    if (glitches) begin
+      wait_ns(timing.high / 4);
+      glitch(sda_glitch);
+      wait_ns(timing.high / 4 - GlitchWidth);
+      value = sda_bus;
+      glitch(scl_glitch);
+      wait_ns(timing.high / 2 - GlitchWidth);
+    end else begin
+      wait_ns(timing.high / 2);
+      value = sda_bus;
+      wait_ns(timing.high / 2);
+    end
+  endtask
+
+  task automatic bus_start();
+    if (controller_scl_low) begin
+      wait_ns(timing.hold);
+      controller_sda_low = 1'b0;
+      wait_ns(timing.low - timing.hold);
+      controller_scl_low = 1'b0;
+      wait_ns(timing.setup_start);
+    end
+    controller_sda_low = 1'b1;
+    wait_ns(timing.hold_start);
+    controller_scl_low = 1'b1;
+  endtask
+
+  task automatic bus_stop();
+    wait_ns(timing.hold);
+    controller_sda_low = 1'b1;
+    wait_ns(timing.low - timing.hold);
+    controller_scl_low = 1'b0;
+    wait_ns(timing.setup_stop);
+    controller_sda_low = 1'b0;
+    wait_ns(timing.bus_free);
+  endtask
+
+  task automatic bus_bit(bit value, output bit seen);
+    wait_ns(timing.hold);
+    controller_sda_low = !value;
+    low_phase();
+    controller_scl_low = 1'b0;
+    high_phase(seen);
+    controller_scl_low = 1'b1;
+  endtask
+
+  task automatic write_byte(logic [7:0] value, output bit ack);
+    bit seen;
+    for (int i = 7; i >= 0; i--) bus_bit(value[i], seen);
+    bus_bit(1'b1, seen);
+    ack = !seen;
+  endtask
+
+  task automatic read_byte(output logic [7:0] value, input bit ack);
+    bit seen;
+    for (int i = 7; i >= 0; i--) begin
+      bus_bit(1'b1, seen);
+      value[i] = seen;
+    end
+    bus_bit(!ack, seen);
+  endtask
+
+  // Address and pointer phase, all acknowledged.
+  task automatic pointer_phase(int unsigned addr, string what);
+    bit ack;
+    bus_start();
+    write_byte({TargetAddress, 1'b0}, ack);
+    check(ack, {what, ": address not acknowledged"});
+    write_byte(8'(addr >> 8), ack);
+    check(ack, {what, ": pointer high byte not acknowledged"});
+    write_byte(8'(addr), ack);
+    check(ack, {what, ": pointer low byte not acknowledged"});
+    model_pointer = addr;
+  endtask
+
+  task automatic bus_write(int unsigned addr, logic [7:0] data[$], output bit acks[$]);
+    bit ack;
+    pointer_phase(addr, $sformatf("write at 0x%04h", addr));
+    acks = {};
+    foreach (data[i]) begin
+      write_byte(data[i], ack);
+      acks.push_back(ack);
+      model_pointer++;
+    end
+    bus_stop();
+  endtask
+
+  task automatic read_data(int unsigned count, output logic [7:0] data[$]);
+    logic [7:0] value;
+    data = {};
+    for (int unsigned i = 0; i < count; i++) begin
+      read_byte(value, i + 1 < count);
+      data.push_back(value);
+      model_pointer++;
+    end
+    bus_stop();
+  endtask
+
+  task automatic bus_read(int unsigned addr, int unsigned count, output logic [7:0] data[$]);
+    bit ack;
+    pointer_phase(addr, $sformatf("read at 0x%04h", addr));
+    bus_start();
+    write_byte({TargetAddress, 1'b1}, ack);
+    check(ack, "read address not acknowledged");
+    read_data(count, data);
+  endtask
+
+  task automatic bus_read_current(int unsigned count, output logic [7:0] data[$]);
+    bit ack;
+    bus_start();
+    write_byte({TargetAddress, 1'b1}, ack);
+    check(ack, "read address not acknowledged");
+    read_data(count, data);
+  endtask
+
+  task automatic write_reg(int unsigned addr, logic [7:0] value, bit expect_ack);
+    bit acks[$];
+    bus_write(addr, '{value}, acks);
+    check(acks[0] == expect_ack, $sformatf(
+          "write 0x%02h at 0x%04h: ack %0b, expected %0b", value, addr, acks[0], expect_ack));
+  endtask
+
+  task automatic expect_reg(int unsigned addr, logic [7:0] expected, string what);
+    logic [7:0] data[$];
+    bus_read(addr, 1, data);
+    check(data[0] === expected, $sformatf(
+          "%s: 0x%04h reads 0x%02h, expected 0x%02h", what, addr, data[0], expected));
+  endtask
+
+  typedef logic [7:0] bytes_t[$];
+  typedef bit acks_t[$];
+
+  function automatic bit same(bytes_t data, bytes_t expected);
+    return data == expected;
+  endfunction
+
+  function automatic bit same_acks(acks_t acks, acks_t expected);
+    return acks == expected;
+  endfunction
+
+  function automatic lul_road_t road_entry(logic [7:0] base, logic [7:0] slope,
+                                           logic [3:0] half_width, logic enable);
+    lul_road_t entry = '{
+        parity: 1'b0,
+        enable: enable,
+        half_width: half_width,
+        slope: slope,
+        base: base
+    };
+    entry.parity = ^entry;
+    return entry;
+  endfunction
+
+  function automatic void check_config(string what);
+    check(config_q === model_config, $sformatf(
+          "%s: configuration %p, expected %p", what, config_q, model_config));
+  endfunction
+
+  task automatic check_counters(string what);
+    logic [7:0] data[$];
+    int unsigned errors = 0;
+    bus_read(AddrDrop, 'h64, data);
+    foreach (model_counter[addr]) begin
+      int unsigned offset = addr - AddrDrop;
+      if ({data[offset+1], data[offset]} !== 16'(model_counter[addr])) begin
+        errors++;
+        $display("counter 0x%04h reads 0x%04h, expected 0x%04h", addr, {
+                 data[offset+1], data[offset]}, model_counter[addr]);
+      end
+    end
+    check(errors == 0, {what, ": counters"});
+    check({data['h4C], data['h4D], data['h4E], data['h4F]} == '0, {what, ": unmapped counter slots"
+          });
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_identity();
+    logic [7:0] data[$];
+    bus_read(AddrId, 4, data);
+    check(data[0] == 8'h4C && data[1] == 8'h01 && data[2] == 8'(Cfg.copies) && data[3] == 8'h00,
+          $sformatf("ID, VERSION, BUILD and a gap read %p", data));
+    bus_read(AddrControl, 13, data);
+    check(same(
+          data,
+          '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'd8, 8'd0, 8'd1, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'd16}
+          ), $sformatf("reset values read %p", data));
+    check_config("reset");
+  endtask
+
+  // Burst writes, refusals with the pointer still moving, reads from the
+  // current pointer.
+  task automatic test_config();
+    bit         acks[$];
+    logic [7:0] data[$];
+
+    bus_write(AddrThreshold, '{8'h90, 8'd12, 8'd3}, acks);
+    check(same_acks(acks, '{1'b1, 1'b1, 1'b1}), "burst write acknowledged");
+    model_config.threshold = 8'h90;
+    model_config.min_hits  = 6'd12;
+    model_config.min_ht    = 6'd3;
+    check_config("burst write");
+
+    write_reg(AddrMinHits, 8'd0, 1'b0);
+    write_reg(AddrMinHits, 8'd33, 1'b0);
+    write_reg(AddrMinHits, 8'd32, 1'b1);
+    model_config.min_hits = 6'd32;
+    write_reg(AddrMinHt, 8'd33, 1'b0);
+    write_reg(AddrMinHt, 8'd32, 1'b1);
+    model_config.min_ht = 6'd32;
+    write_reg(AddrWindow, 8'd0, 1'b0);
+    write_reg(AddrWindow, 8'd8, 1'b0);
+    write_reg(AddrWindow, 8'd7, 1'b1);
+    model_config.window = 3'd7;
+    write_reg(AddrScrub, 8'd200, 1'b1);
+    model_config.scrub_interval = 8'd200;
+    check_config("single writes");
+
+    // read-only and unmapped bytes
+    write_reg(AddrId, 8'h00, 1'b0);
+    write_reg('h0003, 8'h01, 1'b0);
+    write_reg(AddrBank, 8'h01, 1'b0);
+    write_reg(AddrLate, 8'h01, 1'b0);
+    write_reg('h0011, 8'h01, 1'b0);
+    write_reg('h0200, 8'h01, 1'b0);
+    write_reg(AddrParam + ParamBytes, 8'h01, 1'b0);
+    expect_reg('h0011, 8'h00, "unmapped");
+    expect_reg(AddrParam + ParamBytes, 8'h00, "past the window");
+    check_config("refused writes");
+
+    // a refused byte still moves the pointer
+    bus_write(AddrMinHits, '{8'd0, 8'd20, 8'd5}, acks);
+    check(same_acks(acks, '{1'b0, 1'b1, 1'b1}), $sformatf("burst with a refused byte acked %p", acks
+          ));
+    model_config.min_ht = 6'd20;
+    model_config.window = 3'd5;
+    check_config("burst with a refused byte");
+
+    // read without a pointer phase
+    bus_read(AddrThreshold, 2, data);
+    check(same(data, '{8'h90, 8'd32}), "read of THRESHOLD and MIN_HITS");
+    bus_read_current(3, data);
+    check(same(data, '{8'd20, 8'd5, 8'hEC}), $sformatf("read from the current pointer %p", data));
+    check(model_pointer == AddrOrbitHi, "pointer model");
+  endtask
+
+  task automatic test_staged();
+    write_reg(AddrOrbitLo, 8'h10, 1'b1);
+    check_config("orbit low byte staged");
+    expect_reg(AddrOrbitLo, 8'hEC, "staged byte not visible");
+    write_reg(AddrOrbitHi, 8'h00, 1'b1);
+    model_config.orbit_length = 12'd16;
+    check_config("orbit committed");
+    write_reg(AddrOrbitLo, 8'h0F, 1'b1);
+    write_reg(AddrOrbitHi, 8'h00, 1'b0);
+    check_config("orbit below 16 refused");
+    begin
+      bit acks[$];
+      bus_write(AddrOrbitLo, '{8'hAC, 8'h0D}, acks);
+      check(same_acks(acks, '{1'b1, 1'b1}), "orbit burst acknowledged");
+    end
+    model_config.orbit_length = 12'd3500;
+    check_config("orbit burst");
+    expect_reg(AddrOrbitHi, 8'h0D, "orbit high byte");
+
+    write_reg(AddrCrcLo, 8'h34, 1'b1);
+    check_config("CRC low byte staged");
+    write_reg(AddrCrcHi, 8'h12, 1'b1);
+    model_config.crc_expected = 16'h1234;
+    check_config("CRC committed");
+    expect_reg(AddrCrcLo, 8'h34, "CRC low byte");
+  endtask
+
+  // START or STOP inside a byte abandons it.
+  task automatic test_abandon();
+    bit ack;
+    bit seen;
+    pointer_phase(AddrThreshold, "abandon");
+    for (int i = 0; i < 4; i++) bus_bit(1'b0, seen);
+    bus_stop();
+    check_config("byte cut by STOP");
+
+    pointer_phase(AddrThreshold, "abandon");
+    for (int i = 0; i < 7; i++) bus_bit(1'b1, seen);
+    bus_start();
+    write_byte({TargetAddress, 1'b0}, ack);
+    check(ack, "address after a repeated START in a byte");
+    write_byte(8'h00, ack);
+    write_byte(8'(AddrScrub), ack);
+    write_byte(8'd99, ack);
+    check(ack, "write after a repeated START");
+    bus_stop();
+    model_config.scrub_interval = 8'd99;
+    check_config("byte cut by a repeated START");
+  endtask
+
+  task automatic test_wrong_address();
+    bit ack;
+    logic [7:0] value;
+    for (int unsigned sel = 0; sel < 8; sel++) begin
+      if (sel == AddressSel) continue;
+      bus_start();
+      write_byte({4'b1010, 3'(sel), 1'b0}, ack);
+      check(!ack, $sformatf("address 0x%02h acknowledged", {4'b1010, 3'(sel)}));
+      write_byte(8'h00, ack);
+      check(!ack, "byte after a wrong address acknowledged");
+      write_byte(8'(AddrThreshold), ack);
+      write_byte(8'h11, ack);
+      bus_stop();
+    end
+    bus_start();
+    write_byte({7'h2A, 1'b1}, ack);
+    check(!ack, "read address of another target acknowledged");
+    read_byte(value, 1'b0);
+    check(value == 8'hFF, "another target's read left the bus released");
+    bus_stop();
+    check_config("wrong addresses");
+  endtask
+
+  task automatic test_counters();
+    logic [7:0] data[$];
+
+    for (int i = 0; i < 300; i++) pulse(random_status());
+    check_counters("random events");
+
+    // low byte read latches the high byte
+    check(model_counter[AddrDecisions] < 'h1FF, "DECISIONS below 0x1FF");
+    while (model_counter[AddrDecisions] < 'h1FF) begin
+      lul_status_t s = '0;
+      s.decision_sent = 1'b1;
+      pulse(s);
+    end
+    expect_reg(AddrDecisions, 8'hFF, "DECISIONS low byte");
+    for (int i = 0; i < 2; i++) begin
+      lul_status_t s = '0;
+      s.decision_sent = 1'b1;
+      pulse(s);
+    end
+    expect_reg(AddrDecisions + 1, 8'h01, "DECISIONS high byte latched");
+    bus_read(AddrDecisions, 2, data);
+    check({data[1], data[0]} == 16'h0201, "DECISIONS read as a pair");
+
+    // saturation
+    for (int i = 0; i < 2100; i++) begin
+      lul_status_t s = '0;
+      s.ingest.late = '1;
+      @(negedge clk);
+      status_drive = s;
+      model_pulse(s);
+    end
+    @(negedge clk);
+    status_drive = '0;
+    check(model_counter[AddrLate] == 'hFFFF, "LATE model saturates");
+    check_counters("saturation");
+  endtask
+
+  task automatic test_clear();
+    clash_mode = ClashSame;
+    write_reg(AddrControl, 8'h04, 1'b1);
+    clash_mode = ClashNone;
+    foreach (model_counter[addr]) model_counter[addr] = 0;
+    check_counters("clear with an increment in the same cycle");
+
+    clash_mode = ClashNext;
+    write_reg(AddrControl, 8'h04, 1'b1);
+    clash_mode = ClashNone;
+    model_counter[AddrDecisions] = 1;
+    check_counters("clear with an increment one cycle later");
+    check_config("clear leaves the configuration");
+  endtask
+
+  task automatic test_status_alarm();
+    lul_status_t s;
+    model_status = '0;
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    expect_reg(AddrStatus, 8'h00, "STATUS cleared");
+    check(!alarm, "no alarm with a clear STATUS");
+
+    s = '0;
+    s.mismatch = 1'b1;
+    pulse(s);
+    s = '0;
+    s.road_parity = 1'b1;
+    s.ingest.flush[9] = 1'b1;
+    pulse(s);
+    expect_reg(AddrStatus, model_status, "STATUS sticky bits");
+    check(model_status == 8'b1010_1000, "STATUS model");
+    check(alarm, "alarm with unmasked bits");
+
+    write_reg(AddrAlarmMask, 8'b1010_0000, 1'b1);
+    model_config.alarm_mask = 8'b1010_0000;
+    @(negedge clk);
+    check(alarm, "alarm with one unmasked bit");
+    write_reg(AddrAlarmMask, 8'b1010_1000, 1'b1);
+    model_config.alarm_mask = 8'b1010_1000;
+    @(negedge clk);
+    check(!alarm, "alarm masked");
+    check_config("alarm mask");
+
+    write_reg(AddrStatus, 8'b0000_1000, 1'b1);
+    model_status[3] = 1'b0;
+    expect_reg(AddrStatus, model_status, "STATUS bit 3 cleared");
+    write_reg(AddrAlarmMask, 8'h00, 1'b1);
+    model_config.alarm_mask = 8'h00;
+    @(negedge clk);
+    check(alarm, "alarm from the remaining bits");
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    model_status = '0;
+    @(negedge clk);
+    check(!alarm, "alarm gone after clearing");
+    expect_reg(AddrStatus, 8'h00, "STATUS all cleared");
+  endtask
+
+  // An upset parity flop sets CONFIG_ERROR until a configuration write
+  // recomputes the parity.
+  logic parity_upset;
+
+  task automatic test_config_parity();
+    parity_upset = !u_regfile.config_parity_q;
+    force u_regfile.config_parity_q = parity_upset;
+    repeat (2) @(negedge clk);
+    release u_regfile.config_parity_q;
+    model_status[5] = 1'b1;
+    expect_reg(AddrStatus, model_status, "configuration parity error");
+    check(alarm, "alarm from a configuration parity error");
+    write_reg(AddrStatus, 8'h20, 1'b1);
+    expect_reg(AddrStatus, model_status, "error stays while the parity is wrong");
+    write_reg(AddrThreshold, model_config.threshold, 1'b1);
+    write_reg(AddrStatus, 8'h20, 1'b1);
+    model_status[5] = 1'b0;
+    expect_reg(AddrStatus, model_status, "error cleared after a configuration write");
+    check(!alarm, "alarm gone");
+    check_config("configuration parity");
+  endtask
+
+  task automatic test_roads();
+    bit                acks  [$];
+    logic        [7:0] data  [$];
+    int unsigned       taken;
+
+    // entry held until the road builder is ready
+    road_write_ready = 1'b0;
+    bus_write(AddrRoad + 4 * 5, '{8'h40, 8'hF0, 8'hA3, 8'h01}, acks);
+    check(same_acks(acks, '{1'b1, 1'b1, 1'b1, 1'b1}), "road 5 acknowledged");
+    check(road_write.valid && road_write.index == 6'd5, "road write pending");
+    check(road_table[5] == '0, "road 5 not yet taken");
+    expect_reg(AddrRoad + 4 * 5, 8'h00, "road 5 reads the committed entry");
+    taken = road_writes_taken;
+    @(negedge clk);
+    road_write_ready = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    check(!road_write.valid && road_writes_taken == taken + 1, "road write taken once");
+    check(road_table[5] == road_entry(8'h40, 8'hF0, 4'h3, 1'b1), $sformatf(
+          "road 5 entry %p", road_table[5]));
+    bus_read(AddrRoad + 4 * 5, 4, data);
+    check(same(data, '{8'h40, 8'hF0, 8'h03, 8'h01}), $sformatf("road 5 reads %p", data));
+
+    // a second commit while one is pending is refused
+    road_write_ready = 1'b0;
+    bus_write(AddrRoad + 4 * 62, '{8'h11, 8'h02, 8'h05, 8'h01, 8'h22, 8'h03, 8'h06, 8'h00}, acks);
+    check(same_acks(acks, '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0}), $sformatf(
+          "second pending road refused, acks %p", acks));
+    road_write_ready = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    bus_write(AddrRoad + 4 * 63 + 3, '{8'h00}, acks);
+    check(acks[0], "road 63 commit");
+    bus_read(AddrRoad + 4 * 62, 8, data);
+    check(same(data, '{8'h11, 8'h02, 8'h05, 8'h01, 8'h22, 8'h03, 8'h06, 8'h00}), $sformatf(
+          "roads 62 and 63 read %p", data));
+    check(road_parity_errors == 0, "road entries with odd parity");
+    check(road_write_unstable == 0, "road write changed while pending");
+  endtask
+
+  // Shadow bank window, reload with a wrong and a right CRC, ENABLE.
+  task automatic test_param();
+    bit                 acks [$];
+    logic        [ 7:0] data [$];
+    logic        [ 7:0] bytes[$];
+    logic        [15:0] crc;
+    int unsigned        base;
+
+    write_reg(AddrControl, 8'h01, 1'b0);
+    check_config("ENABLE refused while no bank is valid");
+
+    for (int unsigned burst = 0; burst < 4; burst++) begin
+      base  = (burst == 3) ? ParamBytes - 6 : $urandom_range(ParamBytes - 12);
+      bytes = {};
+      for (int i = 0; i < 6; i++) bytes.push_back(8'($urandom));
+      bus_write(AddrParam + base, bytes, acks);
+      check(same_acks(acks, '{6{1'b1}}), "parameter bytes acknowledged");
+      foreach (bytes[i]) model_bank[!model_active][base+i] = bytes[i];
+      bus_read(AddrParam + base, 6, data);
+      check(same(data, bytes), $sformatf("parameter bytes at %0d read %p", base, data));
+    end
+
+    crc = crc_bank(!model_active);
+    bus_write(AddrCrcLo, '{crc[7:0] ^ 8'h01, crc[15:8]}, acks);
+    model_config.crc_expected = crc ^ 16'h0001;
+    write_reg(AddrControl, 8'h02, 1'b1);
+    repeat (MaxCheck + 8) @(negedge clk);
+    model_status[0] = 1'b1;
+    expect_reg(AddrStatus, model_status, "reload with a wrong CRC fails");
+    expect_reg(AddrBank, 8'h00, "bank unchanged");
+
+    bus_write(AddrCrcLo, '{crc[7:0], crc[15:8]}, acks);
+    model_config.crc_expected = crc;
+    write_reg(AddrControl, 8'h02, 1'b1);
+    repeat (MaxCheck + 8) @(negedge clk);
+    model_active = 1'b1;
+    expect_reg(AddrBank, 8'h03, "bank 1 active and valid");
+    write_reg(AddrStatus, 8'h01, 1'b1);
+    model_status[0] = 1'b0;
+    expect_reg(AddrStatus, model_status, "reload failure cleared");
+
+    write_reg(AddrControl, 8'h01, 1'b1);
+    model_config.enable = 1'b1;
+    check_config("enabled");
+    write_reg(AddrWindow, 8'd2, 1'b0);
+    write_reg(AddrOrbitLo, 8'h40, 1'b1);
+    write_reg(AddrOrbitHi, 8'h01, 1'b0);
+    write_reg(AddrThreshold, 8'h70, 1'b1);
+    model_config.threshold = 8'h70;
+    check_config("WINDOW and ORBIT refused while enabled");
+    expect_reg(AddrControl, 8'h01, "CONTROL reads ENABLE");
+
+    // a road still on the former bank holds it
+    slot_busy = 2'b10;
+    slot_bank = 2'b00;
+    bus_write(AddrParam + 10, '{8'h5A}, acks);
+    check(!acks[0], "parameter write refused while a road holds the shadow bank");
+    model_status[1] = 1'b1;
+    expect_reg(AddrBank, 8'h0B, "BANK shows the hold");
+    expect_reg(AddrStatus, model_status, "write refusal in STATUS");
+    slot_busy = 2'b00;
+    bus_write(AddrParam + 10, '{8'h5B}, acks);
+    check(acks[0], "parameter write after the road ended");
+    model_bank[!model_active][10] = 8'h5B;
+    expect_reg(AddrParam + 10, 8'h5B, "write went to the new shadow bank");
+    check(u_param_store.bank_q[0][1][23:16] == 8'h5B, "byte 10 in bank 0");
+
+    write_reg(AddrControl, 8'h00, 1'b1);
+    model_config.enable = 1'b0;
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    model_status = '0;
+    check_config("disabled");
+  endtask
+
+  // Each phase of every bit carries spikes shorter than the filter.
+  task automatic test_glitches();
+    bit         acks[$];
+    logic [7:0] data[$];
+    glitches = 1'b1;
+    bus_write(AddrThreshold, '{8'hC3, 8'd17}, acks);
+    check(same_acks(acks, '{1'b1, 1'b1}), "write with glitches acknowledged");
+    model_config.threshold = 8'hC3;
+    model_config.min_hits  = 6'd17;
+    bus_read(AddrThreshold, 2, data);
+    check(same(data, '{8'hC3, 8'd17}), $sformatf("read with glitches %p", data));
+    glitches = 1'b0;
+    check_config("glitches");
+  endtask
+
+  task automatic test_speed(bus_timing_t mode, real lag, logic [7:0] value, string what);
+    bit         acks[$];
+    logic [7:0] data[$];
+    timing = mode;
+    scl_fall_lag = lag;
+    bus_write(AddrScrub, '{value}, acks);
+    check(acks[0], {what, ": write acknowledged"});
+    model_config.scrub_interval = value;
+    bus_read(AddrOrbitHi, 4, data);
+    check(same(
+          data,
+          '{
+              8'(model_config.orbit_length[11:8]),
+              model_config.crc_expected[7:0],
+              model_config.crc_expected[15:8],
+              value
+          }
+          ), $sformatf("%s: read %p", what, data));
+    timing = TimingQuick;
+    scl_fall_lag = 0.0;
+    check_config(what);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  localparam real Timeout = 32.0e6;  // 40 ms
+
+  initial begin
+    #(Timeout);
+    failed++;
+    $error("timeout");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    reset_models();
+    repeat (3) @(negedge clk);
+    check(!sda_oe, "SDA released in reset");
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    test_identity();
+    test_config();
+    test_staged();
+    test_abandon();
+    test_wrong_address();
+    test_counters();
+    test_clear();
+    test_status_alarm();
+    test_config_parity();
+    test_roads();
+    test_param();
+    test_glitches();
+    test_speed(TimingFast, 250.0, 8'd40, "400 kHz");
+    test_speed(TimingStandard, 0.0, 8'd100, "100 kHz");
+
+    check(sda_high_phase_changes == 0, "target moved SDA while SCL was high");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,455 @@
+// ============================================================================
+// lul_param_store.sv : two-bank SECDED parameter store with CRC reload
+// ============================================================================
+
+module lul_param_store
+  import lul_pkg::*;
+#(
+    parameter  lul_cfg_t    Cfg    = LulCfgBarrel,
+    localparam int unsigned Copies = Cfg.copies
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        refresh_i,
+    input  lul_fetch_req_t [Copies-1:0] fetch_i,
+    output lul_fetch_rsp_t [Copies-1:0] fetch_o,
+    input  lul_param_req_t              host_req_i,
+    output lul_param_rsp_t              host_rsp_o,
+    input  logic                        reload_i,
+    input  logic           [      15:0] crc_expected_i,
+    input  logic           [ Slots-1:0] slot_busy_i,
+    input  logic           [ Slots-1:0] slot_bank_i,
+    output logic                        bank_active_o,
+    output logic                        bank_valid_o,
+    output logic                        checking_o,
+    output logic                        shadow_held_o,
+    output logic                        reload_done_o,
+    output logic                        reload_failed_o,
+    output logic                        write_refused_o,
+    output logic                        fetch_single_o,
+    output logic                        fetch_double_o
+);
+
+  localparam int unsigned Banks = 2;
+  localparam int unsigned ByteWidth = 3;
+  localparam int unsigned LastWord = BankWords - 1;
+  localparam logic [15:0] CrcInitial = 16'hFFFF;
+
+  // word-port requesters, lower index wins
+  localparam int unsigned Ports = 2;
+  localparam int unsigned PortHost = 0;
+  localparam int unsigned PortCheck = 1;
+
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [CodeBits-1:0] code_t;
+
+  code_t bank_q[Banks][BankWords];
+
+  logic bank_active;
+  logic bank_valid;
+  logic shadow_bank;
+  logic shadow_held;
+
+  assign shadow_bank = ~bank_active;
+
+  // ==========================================================================
+  // Fetch path
+  // ==========================================================================
+
+  logic [Copies-1:0][RowWords-1:0] fetch_single;
+  logic [Copies-1:0][RowWords-1:0] fetch_double;
+
+  for (genvar c = 0; c < Copies; c++) begin : g_copy
+    for (genvar k = 0; k < RowWords; k++) begin : g_word
+      code_t fetch_code;
+
+      // Row u holds words 7u..7u+6. The head row holds words 56 and 57, and
+      // its remaining words read as the code of zero.
+      always_comb begin
+        fetch_code = '0;
+        for (int unsigned u = 0; u < Units; u++) begin
+          if (fetch_i[c].row == RowWidth'(u)) fetch_code = bank_q[fetch_i[c].bank][RowWords*u+k];
+        end
+        if (k < HeadWords && fetch_i[c].row == RowWidth'(HeadRow)) begin
+          fetch_code = bank_q[fetch_i[c].bank][RowWords*HeadRow+k];
+        end
+      end
+
+      lul_secded_dec #(
+          .DataWidth(DataBits)
+      ) u_fetch_dec (
+          .code_i  (fetch_code),
+          .data_o  (fetch_o[c].data[DataBits*k+:DataBits]),
+          .single_o(fetch_single[c][k]),
+          .double_o(fetch_double[c][k])
+      );
+    end
+
+    assign fetch_o[c].corrected = fetch_i[c].valid & (|fetch_single[c]);
+    assign fetch_o[c].error     = fetch_i[c].valid & (|fetch_double[c]);
+  end
+
+  // ==========================================================================
+  // Word port: arbiter, multiplexer and decoder
+  // ==========================================================================
+
+  logic       [   Ports-1:0] port_request;
+  logic       [   Ports-1:0] port_grant;
+  word_addr_t                port_word;
+  logic                      port_bank;
+  code_t                     port_code;
+  logic       [DataBits-1:0] port_data;
+  // A corrected word on this port needs no action.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                      port_single;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      port_double;
+
+  logic                      check_issue_q;
+  word_addr_t                check_word_q;
+
+  assign port_request[PortHost]  = host_req_i.valid;
+  assign port_request[PortCheck] = check_issue_q;
+  assign port_grant              = port_request & (~port_request + 1'b1);
+
+  always_comb begin
+    port_word = '0;
+    port_bank = shadow_bank;
+    if (port_grant[PortHost]) begin
+      port_word = host_req_i.addr[ParamAddrWidth-1:ByteWidth];
+    end else if (port_grant[PortCheck]) begin
+      port_word = check_word_q;
+    end
+  end
+
+  assign port_code = (port_word < WordAddrWidth'(BankWords)) ? bank_q[port_bank][port_word] : '0;
+
+  lul_secded_dec #(
+      .DataWidth(DataBits)
+  ) u_port_dec (
+      .code_i  (port_code),
+      .data_o  (port_data),
+      .single_o(port_single),
+      .double_o(port_double)
+  );
+
+  // port result, one cycle after the grant
+  logic                      port_valid_q;
+  logic                      port_owner_q;
+  word_addr_t                port_word_q;
+  logic       [DataBits-1:0] port_data_q;
+  logic                      port_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+      port_owner_q <= 1'b0;
+    end else if (port_valid_q || (|port_request)) begin
+      port_valid_q <= |port_request;
+      port_owner_q <= port_grant[PortCheck];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|port_request) begin
+      port_word_q   <= port_word;
+      port_data_q   <= port_data;
+      port_double_q <= port_double;
+    end
+  end
+
+  logic host_result;
+  logic check_result;
+
+  assign host_result  = port_valid_q && (port_owner_q == 1'(PortHost));
+  assign check_result = port_valid_q && (port_owner_q == 1'(PortCheck));
+
+  // ==========================================================================
+  // Host byte access
+  // ==========================================================================
+
+  logic                 host_write_q;
+  logic                 host_refuse_q;
+  logic                 host_bank_q;
+  logic [ByteWidth-1:0] host_byte_q;
+  logic [          7:0] host_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_write_q  <= 1'b0;
+      host_refuse_q <= 1'b0;
+      host_bank_q   <= 1'b0;
+      host_byte_q   <= '0;
+      host_wdata_q  <= '0;
+    end else if (host_req_i.valid) begin
+      host_write_q  <= host_req_i.write;
+      host_refuse_q <= checking_o | shadow_held | (host_req_i.addr >= ParamAddrWidth'(ParamBytes));
+      host_bank_q   <= shadow_bank;
+      host_byte_q   <= host_req_i.addr[ByteWidth-1:0];
+      host_wdata_q  <= host_req_i.wdata;
+    end
+  end
+
+  // A check that started after the request was sampled also refuses it,
+  // because the checker may already have read the word.
+  logic                 host_refused;
+  logic                 host_commit;
+  logic  [DataBits-1:0] merged_data;
+  code_t                write_data;
+
+  assign host_refused = host_write_q & (host_refuse_q | checking_o | shadow_held);
+  assign host_commit  = host_result & host_write_q & ~host_refused;
+
+  always_comb begin
+    merged_data = port_data_q;
+    merged_data[8*host_byte_q+:8] = host_wdata_q;
+  end
+
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_write_enc (
+      .data_i(merged_data),
+      .code_o(write_data)
+  );
+
+  logic [Banks-1:0][BankWords-1:0] write_enable;
+
+  always_comb begin
+    write_enable = '0;
+    if (host_commit && (port_word_q < WordAddrWidth'(BankWords))) begin
+      write_enable[host_bank_q][port_word_q] = 1'b1;
+    end
+  end
+
+  lul_param_rsp_t host_rsp_q;
+  logic           write_refused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_rsp_q      <= '0;
+      write_refused_q <= 1'b0;
+    end else if (host_rsp_q.valid || host_result) begin
+      host_rsp_q.valid   <= host_result;
+      host_rsp_q.refused <= host_result & host_refused;
+      host_rsp_q.rdata   <= port_data_q[8*host_byte_q+:8];
+      write_refused_q    <= host_result & host_refused;
+    end
+  end
+
+  assign host_rsp_o      = host_rsp_q;
+  assign write_refused_o = write_refused_q;
+
+  // ==========================================================================
+  // Parameter words
+  // ==========================================================================
+
+  // Every word loads through its own enable and hold multiplexer, never a
+  // clock gate of its own. A spurious edge on such a gated clock would load a
+  // foreign codeword that is valid, which SECDED cannot detect.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int w = 0; w < BankWords; w++) begin
+          bank_q[b][w] <= '0;
+        end
+      end
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int w = 0; w < BankWords; w++) begin
+          if (write_enable[b][w]) bank_q[b][w] <= write_data;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reload check
+  // ==========================================================================
+
+  logic        checking_q;
+  logic [15:0] crc_q;
+  logic [15:0] crc_next;
+  logic [15:0] crc_expected_q;
+  logic        check_double_q;
+  logic        reload_start;
+  logic        reload_refused;
+  logic        check_last;
+  logic        check_pass;
+  logic        check_fail;
+
+  assign reload_start   = reload_i & ~checking_q & ~shadow_held;
+  assign reload_refused = reload_i & (checking_q | shadow_held);
+
+  lul_crc16 u_crc16 (
+      .crc_i (crc_q),
+      .data_i(port_data_q),
+      .crc_o (crc_next)
+  );
+
+  assign check_last = check_result && (port_word_q == WordAddrWidth'(LastWord));
+  assign check_pass = check_last && (crc_next == crc_expected_q) && !check_double_q && !port_double_q;
+  assign check_fail = check_last && !check_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checking_q     <= 1'b0;
+      check_issue_q  <= 1'b0;
+      check_word_q   <= '0;
+      crc_expected_q <= '0;
+    end else if (reload_start) begin
+      checking_q     <= 1'b1;
+      check_issue_q  <= 1'b1;
+      check_word_q   <= '0;
+      crc_expected_q <= crc_expected_i;
+    end else begin
+      if (port_grant[PortCheck]) begin
+        check_issue_q <= (check_word_q != WordAddrWidth'(LastWord));
+        check_word_q  <= check_word_q + 1'b1;
+      end
+      if (check_last) begin
+        checking_q <= 1'b0;
+      end
+    end
+  end
+
+  // A double-bit error in a checked word fails the reload, whatever the CRC.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q          <= CrcInitial;
+      check_double_q <= 1'b0;
+    end else if (reload_start) begin
+      crc_q          <= CrcInitial;
+      check_double_q <= 1'b0;
+    end else if (check_result) begin
+      crc_q          <= crc_next;
+      check_double_q <= check_double_q | port_double_q;
+    end
+  end
+
+  assign checking_o = checking_q;
+
+  // ==========================================================================
+  // Bank pointer
+  // ==========================================================================
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_bank_active (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (check_pass),
+      .refresh_i(refresh_i),
+      .d_i      (~bank_active),
+      .q_o      (bank_active)
+  );
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_bank_valid (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (check_pass),
+      .refresh_i(refresh_i),
+      .d_i      (1'b1),
+      .q_o      (bank_valid)
+  );
+
+  // slots that started on the former active bank
+  always_comb begin
+    shadow_held = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      shadow_held |= slot_busy_i[s] & (slot_bank_i[s] == shadow_bank);
+    end
+  end
+
+  assign bank_active_o = bank_active;
+  assign bank_valid_o  = bank_valid;
+  assign shadow_held_o = shadow_held;
+
+  // ==========================================================================
+  // Status pulses
+  // ==========================================================================
+
+  logic reload_done_q;
+  logic reload_failed_q;
+  logic fetch_single_q;
+  logic fetch_double_q;
+  logic fetch_single_any;
+  logic fetch_double_any;
+
+  always_comb begin
+    fetch_single_any = 1'b0;
+    fetch_double_any = 1'b0;
+    for (int c = 0; c < Copies; c++) begin
+      fetch_single_any |= fetch_o[c].corrected;
+      fetch_double_any |= fetch_o[c].error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_done_q   <= 1'b0;
+      reload_failed_q <= 1'b0;
+    end else if (reload_done_q || reload_failed_q || check_last || reload_refused) begin
+      reload_done_q   <= check_pass;
+      reload_failed_q <= check_fail | reload_refused;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_single_q <= 1'b0;
+      fetch_double_q <= 1'b0;
+    end else if (fetch_single_q || fetch_double_q || fetch_single_any || fetch_double_any) begin
+      fetch_single_q <= fetch_single_any;
+      fetch_double_q <= fetch_double_any;
+    end
+  end
+
+  assign reload_done_o   = reload_done_q;
+  assign reload_failed_o = reload_failed_q;
+  assign fetch_single_o  = fetch_single_q;
+  assign fetch_double_o  = fetch_double_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The disable condition reads the asynchronous reset as data, which is
+  // harmless in simulation-only code.
+  /* verilator lint_off SYNCASYNCNET */
+  // one host request at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_req_i.valid |-> !host_result)
+  else $error("lul_param_store: host request while the previous one is in flight");
+
+  // host writes reach the shadow bank only
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|write_enable[bank_active]))
+  else $error("lul_param_store: write to the active bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_enable))
+  else $error("lul_param_store: more than one word written");
+
+  // the pointer moves only at the end of a check
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      bank_active
+  ) |-> $past(
+      checking_q && check_pass
+  ))
+  else $error("lul_param_store: bank pointer moved outside a check");
+
+  for (genvar c = 0; c < Copies; c++) begin : g_fetch_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_i[c].valid |-> fetch_i[c].row <= RowWidth'(
+        HeadRow
+    ))
+    else $error("lul_param_store: fetch of a row past the head row");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reload_done_q && reload_failed_q))
+  else $error("lul_param_store: reload both done and failed");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
