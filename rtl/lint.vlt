@@ -1,3 +1,6 @@
 `verilator_config
 // Shared constants of the package are not all used by every unit or build.
 lint_off -rule UNUSEDPARAM -file "*/lul_pkg.sv"
+// The per-layer reset is read in the disable clause of the assertions only,
+// and Verilator reports that at the port rather than at the waived block.
+lint_off -rule SYNCASYNCNET -file "*/lul_ingest_layer.sv" -lines 10
