@@ -4,3 +4,5 @@ lint_off -rule UNUSEDPARAM -file "*/lul_pkg.sv"
 // The per-layer reset is read in the disable clause of the assertions only,
 // and Verilator reports that at the port rather than at the waived block.
 lint_off -rule SYNCASYNCNET -file "*/lul_ingest_layer.sv" -lines 10
+// Each parameter bank is written by its own block on its own gated clock.
+lint_off -rule MULTIDRIVEN -file "*/lul_param_store.sv" -match "*bank_q*"

@@ -243,18 +243,27 @@ module lul_param_store
   // Parameter words
   // ==========================================================================
 
-  // Every word loads through its own enable and hold multiplexer, never a
-  // clock gate of its own. A spurious edge on such a gated clock would load a
-  // foreign codeword that is valid, which SECDED cannot detect.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < Banks; b++) begin
+  // Each bank is clocked through one coarse gate that opens for any write to
+  // it, and every word keeps its value through its own hold multiplexer. A
+  // per-word gate is avoided because a spurious edge from its upset latch
+  // would load a foreign codeword that is valid, which SECDED cannot detect.
+  // A spurious edge of the bank gate only reloads each word's own value.
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic bank_clk;
+
+    lul_clock_gate u_bank_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (|write_enable[b]),
+      .test_enable_i(1'b0),
+      .clk_o        (bank_clk)
+    );
+
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
         for (int w = 0; w < BankWords; w++) begin
           bank_q[b][w] <= '0;
         end
-      end
-    end else begin
-      for (int b = 0; b < Banks; b++) begin
+      end else begin
         for (int w = 0; w < BankWords; w++) begin
           if (write_enable[b][w]) bank_q[b][w] <= write_data;
         end

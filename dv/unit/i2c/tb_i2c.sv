@@ -43,7 +43,7 @@ module tb_i2c;
   // ==========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   // The clock period is 10 time units, 12.5 ns at 80 MHz, and bus times are
   // given in nanoseconds.
@@ -984,6 +984,9 @@ module tb_i2c;
 
   initial begin
     reset_models();
+
+    // a reset with an edge, so flops behind a closed clock gate still reset
+    rst_n = 1'b0;
     repeat (3) @(negedge clk);
     check(!sda_oe, "SDA released in reset");
     rst_n = 1'b1;

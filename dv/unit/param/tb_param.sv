@@ -15,7 +15,7 @@ module tb_param;
   // ==========================================================================
 
   logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
+  logic                        rst_n = 1'b1;
   logic                        refresh = 1'b0;
   lul_fetch_req_t [Copies-1:0] fetch_req = '0;
   lul_fetch_rsp_t [Copies-1:0] fetch_rsp;
@@ -517,6 +517,9 @@ module tb_param;
 
   initial begin
     test_crc_model();
+
+    // a reset with an edge, so flops behind a closed clock gate still reset
+    rst_n = 1'b0;
 
     cycles(3);
     rst_n = 1'b1;
