@@ -65,13 +65,15 @@ module lul_top
   lul_param_req_t  param_req;
   lul_param_rsp_t  param_rsp;
   lul_status_t     status;
+  logic            sda_drive;
+  logic            alarm;
 
   lul_i2c_target u_i2c_target (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .scl_i        (scl_i),
     .sda_i        (sda_i),
-    .sda_oe_o     (sda_oe_o),
+    .sda_oe_o     (sda_drive),
     .address_sel_i(i2c_address_sel_i),
     .reg_req_o    (reg_req),
     .reg_rsp_i    (reg_rsp)
@@ -93,7 +95,7 @@ module lul_top
     .param_req_o       (param_req),
     .param_rsp_i       (param_rsp),
     .status_i          (status),
-    .alarm_o           (alarm_o)
+    .alarm_o           (alarm)
   );
 
   // ==========================================================================
@@ -358,6 +360,7 @@ module lul_top
   // ==========================================================================
 
   logic decision_sent;
+  logic decision_valid;
 
   lul_output #(
     .Cfg(Cfg)
@@ -368,11 +371,17 @@ module lul_top
     .retire_ready_o  (retire_ready),
     .loss_i          (ingest_loss | road_loss | queue_loss),
     .config_error_i  (1'b0),
-    .decision_valid_o(decision_valid_o),
+    .decision_valid_o(decision_valid),
     .decision_ready_i(decision_ready_i),
     .decision_o      (decision_o),
     .sent_o          (decision_sent)
   );
+
+  // Outputs are held low by the internal reset itself, so they are quiet
+  // during reset even where a flop has not yet seen a reset edge.
+  assign decision_valid_o = decision_valid & rst_n;
+  assign sda_oe_o         = sda_drive & rst_n;
+  assign alarm_o          = alarm & rst_n;
 
   // ==========================================================================
   // Status
