@@ -308,7 +308,24 @@ entry like completed ones.
 The target address is 0b1010 followed by ``i2c_address_sel_i`` (0x50 to 0x57).
 The target works in standard and fast mode and never stretches the clock. SCL and
 SDA are sampled at 80 MHz and a level is taken after it has been stable for four
-cycles.
+cycles. A change of SDA while SCL is high counts as START or STOP only after SDA
+has then been stable for 24 cycles (300 ns), which rejects SDA edges that arrive
+just before a slow falling SCL edge. The target drives SDA 8 cycles after it sees
+SCL fall. The bus timing the target needs is given in clock cycles in the
+following table. Fast mode (0.6 us and 1.3 us) meets it with margin.
+
+==========================================  ==========  ==========
+Figure                                      Minimum     At 80 MHz
+==========================================  ==========  ==========
+SCL high                                    32 cycles   0.4 us
+SCL low                                     32 cycles   0.4 us
+START and repeated START hold (SDA to SCL)  32 cycles   0.4 us
+STOP and repeated START set-up              32 cycles   0.4 us
+Data set-up before SCL rises                16 cycles   0.2 us
+Data hold after SCL falls                   0 cycles    0 us
+==========================================  ==========  ==========
+
+Glitches shorter than four cycles on either line are ignored.
 
 A write is START, address with W, pointer high byte, pointer low byte, and data
 bytes. Each data byte is written at the pointer, which then increments. A read is
