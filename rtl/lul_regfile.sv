@@ -121,6 +121,29 @@ module lul_regfile
     return sum[CountBits] ? '1 : sum[CountBits-1:0];
   endfunction
 
+  // Status is registered before the counters, because the event vectors of
+  // ingest arrive late in the cycle and the per-cycle sums would not fit.
+  // The clear takes the same stage, so it still meets the increments of its
+  // own cycle at the counters.
+  lul_status_t unit_status_q;
+  logic        counter_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_status_q <= '0;
+    end else if (status_i != unit_status_q) begin
+      unit_status_q <= status_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_clear_q <= 1'b0;
+    end else if (counter_clear || counter_clear_q) begin
+      counter_clear_q <= counter_clear;
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   // Corrected FIFO entries are not counted.
   lul_ingest_events_t ingest;
@@ -129,7 +152,7 @@ module lul_regfile
   count_t             count_q        [Counters];
   logic               counter_clear;
 
-  assign ingest = status_i.ingest;
+  assign ingest = unit_status_q.ingest;
 
   always_comb begin
     for (int l = 0; l < Layers; l++) begin
@@ -143,16 +166,16 @@ module lul_regfile
     count_increment[CounterDiscard]    = ones(ingest.discard);
     count_increment[CounterFlush]      = ones(ingest.flush);
     count_increment[CounterFifoEcc]    = ones(ingest.ecc_error);
-    count_increment[CounterCandidates] = increment_t'(status_i.cand_accepted);
-    count_increment[CounterCandOvf]    = increment_t'(status_i.cand_overflow);
-    count_increment[CounterEventPar]   = increment_t'(status_i.event_parity);
-    count_increment[CounterRoadsDone]  = increment_t'(status_i.road_done);
-    count_increment[CounterRoadsAbort] = increment_t'(status_i.road_aborted);
-    count_increment[CounterMismatch]   = increment_t'(status_i.mismatch);
-    count_increment[CounterParamDbl]   = increment_t'(status_i.param_double);
-    count_increment[CounterParamSgl]   = increment_t'(status_i.param_single);
-    count_increment[CounterInputErr]   = increment_t'(status_i.input_error);
-    count_increment[CounterDecisions]  = increment_t'(status_i.decision_sent);
+    count_increment[CounterCandidates] = increment_t'(unit_status_q.cand_accepted);
+    count_increment[CounterCandOvf]    = increment_t'(unit_status_q.cand_overflow);
+    count_increment[CounterEventPar]   = increment_t'(unit_status_q.event_parity);
+    count_increment[CounterRoadsDone]  = increment_t'(unit_status_q.road_done);
+    count_increment[CounterRoadsAbort] = increment_t'(unit_status_q.road_aborted);
+    count_increment[CounterMismatch]   = increment_t'(unit_status_q.mismatch);
+    count_increment[CounterParamDbl]   = increment_t'(unit_status_q.param_double);
+    count_increment[CounterParamSgl]   = increment_t'(unit_status_q.param_single);
+    count_increment[CounterInputErr]   = increment_t'(unit_status_q.input_error);
+    count_increment[CounterDecisions]  = increment_t'(unit_status_q.decision_sent);
   end
 
   // A clear wins over an increment in the same cycle.
@@ -163,7 +186,7 @@ module lul_regfile
       end
     end else begin
       for (int i = 0; i < Counters; i++) begin
-        if (counter_clear) begin
+        if (counter_clear_q) begin
           count_q[i] <= '0;
         end else if (count_increment[i] != '0) begin
           count_q[i] <= saturate(count_q[i], count_increment[i]);
@@ -306,7 +329,7 @@ module lul_regfile
         end
         AddrControl: begin
           read_data       = {7'b0, config_q.enable};
-          refuse          = wdata[0] & ~status_i.bank_valid;
+          refuse          = wdata[0] & ~unit_status_q.bank_valid;
           config_d.enable = wdata[0];
           config_load     = 1'b1;
           reload_request  = wdata[1];
@@ -318,7 +341,7 @@ module lul_regfile
         end
         AddrBank: begin
           read_data = {
-            4'b0, status_i.shadow_held, status_i.checking, status_i.bank_valid, status_i.bank_active
+            4'b0, unit_status_q.shadow_held, unit_status_q.checking, unit_status_q.bank_valid, unit_status_q.bank_active
           };
           refuse = 1'b1;
         end
@@ -449,13 +472,13 @@ module lul_regfile
 
   assign status_set = {
     hit_dropped,
-    status_i.cand_overflow,
-    status_i.road_parity | config_error,
-    status_i.input_error,
-    status_i.mismatch,
-    status_i.param_double,
-    status_i.write_refused,
-    status_i.reload_failed
+    unit_status_q.cand_overflow,
+    unit_status_q.road_parity | config_error,
+    unit_status_q.input_error,
+    unit_status_q.mismatch,
+    unit_status_q.param_double,
+    unit_status_q.write_refused,
+    unit_status_q.reload_failed
   };
 
   assign status_clear = (write_accept && status_write) ? wdata : '0;
