@@ -1,5 +1,5 @@
 // ============================================================================
-// lul_fault_manager.sv : result compare and committed LSTM state
+// lul_fault_manager.sv : result compare, vote and committed LSTM state
 // ============================================================================
 
 module lul_fault_manager
@@ -18,7 +18,10 @@ module lul_fault_manager
     output lul_c_vec_t   [     Slots-1:0]            c_committed_o,
     output lul_h_vec_t   [Cfg.copies-1:0][Slots-1:0] h_latest_o,
     output lul_verdict_t                             verdict_o,
-    output logic                                     mismatch_o
+    output logic                                     mismatch_o,
+    output logic                                     corrected_first_o,
+    output logic                                     corrected_second_o,
+    output logic                                     double_fault_o
 );
 
   // ==========================================================================
@@ -26,11 +29,13 @@ module lul_fault_manager
   // ==========================================================================
 
   localparam int unsigned Copies = Cfg.copies;
-  localparam int unsigned Buffers = 2;
+  localparam int unsigned ThirdBuffer = 2;
+  localparam int unsigned Buffers = ThirdBuffer + Copies;
   localparam int unsigned HeadBit = Units;
   localparam int unsigned PositionWidth = $clog2(Units + 1);
 
   localparam logic [1:0] LastPass = (Copies > 1) ? 2'd0 : 2'd1;
+  localparam logic [1:0] ThirdPass = 2'd2;
 
   typedef struct packed {
     logic [ActWidth-1:0]  h;
@@ -44,22 +49,32 @@ module lul_fault_manager
     logic                  decision;
   } head_t;
 
+  // a step or a zero-extended head, as seen by the compare and the vote
+  localparam int unsigned ValueWidth = $bits(step_t);
+  typedef logic [ValueWidth-1:0] value_t;
+
   typedef struct packed {
     logic       valid;
     logic       slot;
     logic       head;
+    logic       third;
     logic [1:0] gen;
   } commit_t;
 
-  // The barrel build keeps one buffer per copy, the end-cap build one per pass.
-  function automatic logic buffer_of(logic copy, logic [1:0] pass);
-    if (Copies > 1) return copy;
-    return pass != 2'd0;
+  // Buffers 0 and 1 hold the first two results, one per copy in the barrel build and one per
+  // pass in the end-cap build. The third pass writes from ThirdBuffer on, one buffer per copy.
+  function automatic logic [1:0] buffer_of(logic copy, logic [1:0] pass);
+    if (Copies > 1) return (pass == ThirdPass) ? 2'(ThirdBuffer) + 2'(copy) : 2'(copy);
+    return pass;
   endfunction
 
-  function automatic logic latest_buffer(logic copy);
-    if (Copies > 1) return copy;
-    return LastPass != 2'd0;
+  function automatic logic [1:0] latest_buffer(logic copy);
+    if (Copies > 1) return 2'(copy);
+    return LastPass;
+  endfunction
+
+  function automatic logic same(logic filled_a, value_t value_a, logic filled_b, value_t value_b);
+    return filled_a && filled_b && (value_a == value_b);
   endfunction
 
   // ==========================================================================
@@ -68,14 +83,15 @@ module lul_fault_manager
 
   logic                     accept  [Copies];
   logic                     trigger [Copies];
-  logic                     target  [Copies];
+  logic [              1:0] target  [Copies];
   logic [PositionWidth-1:0] position[Copies];
 
   // Head results take the entry after the eight units.
   always_comb begin
     for (int c = 0; c < Copies; c++) begin
       accept[c] = result_i[c].valid && (result_i[c].tag.gen == slot_gen_i[result_i[c].tag.slot]);
-      trigger[c] = accept[c] && (result_i[c].tag.pass == LastPass)
+      trigger[c] = accept[c]
+                   && (result_i[c].tag.pass == LastPass || result_i[c].tag.pass == ThirdPass)
                    && (result_i[c].tag.head || (result_i[c].tag.unit == '1));
       target[c] = buffer_of(1'(c), result_i[c].tag.pass);
       position[c] = result_i[c].tag.head ? PositionWidth'(HeadBit) : {1'b0, result_i[c].tag.unit};
@@ -92,7 +108,8 @@ module lul_fault_manager
   logic  [Units:0] written_d    [Slots] [Buffers];
   logic            param_error_q[Slots];
   logic            param_error_d[Slots];
-  logic            clear        [Slots];
+  logic            clear_first  [Slots];
+  logic            clear_third  [Slots];
 
   // results of one step, no reset because the written mask guards every read for a verdict
   always_ff @(posedge clk_i) begin
@@ -115,8 +132,11 @@ module lul_fault_manager
   // written entries and parameter errors since the last verdict
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      param_error_d[s] = clear[s] ? 1'b0 : param_error_q[s];
-      for (int b = 0; b < Buffers; b++) written_d[s][b] = clear[s] ? '0 : written_q[s][b];
+      param_error_d[s] = clear_third[s] ? 1'b0 : param_error_q[s];
+      for (int b = 0; b < Buffers; b++) begin
+        if ((b < ThirdBuffer) ? clear_first[s] : clear_third[s]) written_d[s][b] = '0;
+        else written_d[s][b] = written_q[s][b];
+      end
     end
     for (int c = 0; c < Copies; c++) begin
       if (accept[c]) begin
@@ -130,7 +150,7 @@ module lul_fault_manager
     logic touched;
 
     always_comb begin
-      touched = clear[s];
+      touched = clear_third[s];
       for (int c = 0; c < Copies; c++) begin
         if (accept[c] && (result_i[c].tag.slot == 1'(s))) touched = 1'b1;
       end
@@ -163,6 +183,7 @@ module lul_fault_manager
             valid: 1'b1,
             slot: result_i[c].tag.slot,
             head: result_i[c].tag.head,
+            third: result_i[c].tag.pass == ThirdPass,
             gen: result_i[c].tag.gen
         };
       end
@@ -177,38 +198,98 @@ module lul_fault_manager
     end
   end
 
-  // Both buffers are compared whole in this cycle, so an upset in a stored result is caught.
-  logic  commit_slot;
-  logic  current;
-  logic  complete;
-  logic  equal;
-  logic  mismatch;
-  logic  param_error;
-  logic  commit      [Slots];
-  step_t step_a;
-  step_t step_b;
-  head_t head_a;
-  head_t head_b;
+  // ==========================================================================
+  // Compare and vote
+  // ==========================================================================
+
+  logic   commit_slot;
+  logic   current;
+  value_t value          [Buffers];
+  logic   filled         [Buffers];
+  logic   match          [ Copies] [2];
+  value_t third_value;
+  logic   third_filled;
+  logic   third_resolved;
+  logic   third_first    [      2];
+  value_t vote;
+  step_t  vote_step;
+  head_t  vote_head;
 
   assign commit_slot = commit_q.slot;
-  assign step_a      = step_q[commit_slot][0];
-  assign step_b      = step_q[commit_slot][1];
-  assign head_a      = head_q[commit_slot][0];
-  assign head_b      = head_q[commit_slot][1];
   assign current     = commit_q.valid && (commit_q.gen == slot_gen_i[commit_slot]);
 
+  // Every buffer is read whole in the commit cycle, so an upset in a stored result is caught.
   always_comb begin
-    if (commit_q.head) begin
-      complete = written_q[commit_slot][0][HeadBit] && written_q[commit_slot][1][HeadBit];
-      equal    = (head_a == head_b);
-    end else begin
-      complete = (&written_q[commit_slot][0][Units-1:0]) && (&written_q[commit_slot][1][Units-1:0]);
-      equal = (step_a == step_b);
+    for (int b = 0; b < Buffers; b++) begin
+      if (commit_q.head) begin
+        value[b]  = value_t'(head_q[commit_slot][b]);
+        filled[b] = written_q[commit_slot][b][HeadBit];
+      end else begin
+        value[b]  = step_q[commit_slot][b];
+        filled[b] = &written_q[commit_slot][b][Units-1:0];
+      end
+    end
+    for (int r = 0; r < Copies; r++) begin
+      for (int i = 0; i < 2; i++) begin
+        match[r][i] = same(filled[ThirdBuffer+r], value[ThirdBuffer+r], filled[i], value[i]);
+      end
     end
   end
 
-  assign mismatch    = !(complete && equal);
-  assign param_error = param_error_q[commit_slot];
+  // The two copies' third results must agree, or exactly one of them must repeat a first result.
+  // When each copy repeats its own first result the faulty copy cannot be told, so the step is
+  // taken as a double fault.
+  if (Copies > 1) begin : g_third_pair
+    logic pair_equal;
+    logic known_a;
+    logic known_b;
+    logic take_b;
+
+    assign pair_equal = same(
+        filled[ThirdBuffer], value[ThirdBuffer], filled[ThirdBuffer+1], value[ThirdBuffer+1]
+    );
+    assign known_a = match[0][0] || match[0][1];
+    assign known_b = match[1][0] || match[1][1];
+    assign take_b = !pair_equal && known_b && !known_a;
+    assign third_resolved = pair_equal || (known_a != known_b);
+    assign third_value = take_b ? value[ThirdBuffer+1] : value[ThirdBuffer];
+    assign third_filled = take_b ? filled[ThirdBuffer+1] : filled[ThirdBuffer];
+    assign third_first[0] = take_b ? match[1][0] : match[0][0];
+    assign third_first[1] = take_b ? match[1][1] : match[0][1];
+  end else begin : g_third_single
+    assign third_resolved = 1'b1;
+    assign third_value    = value[ThirdBuffer];
+    assign third_filled   = filled[ThirdBuffer];
+    assign third_first[0] = match[0][0];
+    assign third_first[1] = match[0][1];
+  end
+
+  // With the first two inputs equal the majority is their value, so the same vote also serves
+  // a commit after the first compare.
+  assign vote      = (value[0] & value[1]) | (value[0] & third_value) | (value[1] & third_value);
+  assign vote_step = step_t'(vote);
+  assign vote_head = head_t'(vote[$bits(head_t)-1:0]);
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  logic first_equal;
+  logic double_fault;
+  logic mismatch;
+  logic param_error;
+  logic good;
+  logic rerun;
+  logic commit[Slots];
+
+  assign first_equal  = same(filled[0], value[0], filled[1], value[1]);
+  assign double_fault = !third_resolved || !(third_first[0] || third_first[1]);
+  assign mismatch     = commit_q.third ? double_fault : !first_equal;
+  assign param_error  = param_error_q[commit_slot];
+  assign good         = !mismatch && !param_error;
+
+  // The sequencer reruns the step, so the first two results stay for the vote.
+  assign rerun        = current && !commit_q.third && !first_equal && !param_error;
 
   always_comb begin
     verdict_o             = '0;
@@ -216,20 +297,25 @@ module lul_fault_manager
     verdict_o.slot        = commit_slot;
     verdict_o.head        = commit_q.head;
     verdict_o.mismatch    = mismatch;
+    verdict_o.corrected   = commit_q.third && good;
     verdict_o.param_error = param_error;
-    if (commit_q.head && !mismatch && !param_error) begin
-      verdict_o.score    = head_a.score;
-      verdict_o.decision = head_a.decision;
+    if (commit_q.head && good) begin
+      verdict_o.score    = vote_head.score;
+      verdict_o.decision = vote_head.decision;
     end
   end
 
-  assign mismatch_o = current && mismatch;
+  assign mismatch_o         = current && !commit_q.third && !first_equal;
+  assign corrected_first_o  = current && commit_q.third && good && !third_first[0];
+  assign corrected_second_o = current && commit_q.third && good && !third_first[1];
+  assign double_fault_o     = current && commit_q.third && double_fault;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      commit[s] = current && (commit_slot == 1'(s)) && !commit_q.head && !mismatch && !param_error;
-      clear[s]  = (current && (commit_slot == 1'(s)))
-                  || (road_start_valid_i && (road_start_slot_i == 1'(s)));
+      commit[s] = current && (commit_slot == 1'(s)) && !commit_q.head && good;
+      clear_third[s] = (current && (commit_slot == 1'(s)))
+                       || (road_start_valid_i && (road_start_slot_i == 1'(s)));
+      clear_first[s] = clear_third[s] && !(rerun && (commit_slot == 1'(s)));
     end
   end
 
@@ -248,8 +334,8 @@ module lul_fault_manager
 
     always_comb begin
       for (int u = 0; u < Units; u++) begin
-        h_d[u] = start ? '0 : step_a[u].h;
-        c_d[u] = start ? '0 : step_a[u].c;
+        h_d[u] = start ? '0 : vote_step[u].h;
+        c_d[u] = start ? '0 : vote_step[u].c;
       end
     end
 
@@ -307,12 +393,16 @@ module lul_fault_manager
 
   logic [1:0] written_gen_q[Slots] [Buffers][Units+1];
   logic       fresh_q      [Slots];
+  logic       rerun_open_q [Slots];
+  logic       agree        [    3];
+  logic       vote_backed;
 
-  // generation of every stored entry, and results seen since the last verdict
+  // generation of every stored entry, results seen since the last verdict, third passes owed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < Slots; s++) begin
-        fresh_q[s] <= 1'b0;
+        fresh_q[s]      <= 1'b0;
+        rerun_open_q[s] <= 1'b0;
         for (int b = 0; b < Buffers; b++) begin
           for (int u = 0; u <= Units; u++) written_gen_q[s][b][u] <= '0;
         end
@@ -320,6 +410,7 @@ module lul_fault_manager
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (verdict_o.valid && verdict_o.slot == 1'(s)) fresh_q[s] <= 1'b0;
+        if (clear_third[s]) rerun_open_q[s] <= rerun && (commit_slot == 1'(s));
       end
       for (int c = 0; c < Copies; c++) begin
         if (accept[c]) begin
@@ -330,13 +421,30 @@ module lul_fault_manager
     end
   end
 
+  // inputs that agree with the committed value
+  always_comb begin
+    agree[0] = same(filled[0], value[0], 1'b1, vote);
+    agree[1] = same(filled[1], value[1], 1'b1, vote);
+    agree[2] = same(third_filled, third_value, 1'b1, vote);
+  end
+
+  assign vote_backed = (agree[0] && agree[1]) || (agree[0] && agree[2]) || (agree[1] && agree[2]);
+
   for (genvar s = 0; s < Slots; s++) begin : g_check
     logic stale;
 
+    // A vote reads first results of the generation before the rerun. Entries lost on the way
+    // are not written and take no part.
     always_comb begin
       stale = 1'b0;
       for (int b = 0; b < Buffers; b++) begin
-        for (int u = 0; u < Units; u++) stale |= (written_gen_q[s][b][u] != slot_gen_i[s]);
+        for (int u = 0; u < Units; u++) begin
+          if (written_q[s][b][u] && commit_q.third && b < ThirdBuffer) begin
+            stale |= (written_gen_q[s][b][u] != slot_gen_i[s] - 2'd1);
+          end else if (written_q[s][b][u] && (commit_q.third || b < ThirdBuffer)) begin
+            stale |= (written_gen_q[s][b][u] != slot_gen_i[s]);
+          end
+        end
       end
     end
 
@@ -353,7 +461,27 @@ module lul_fault_manager
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       road_start_valid_i && road_start_slot_i == 1'(s) |-> !commit[s])
     else $error("slot %0d started a road while committing", s);
+
+    third_pass_after_mismatch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      current && commit_q.third && commit_slot == 1'(s) |-> rerun_open_q[s])
+    else $error("slot %0d delivered a third pass without a mismatch", s);
   end
+
+  double_fault_never_commits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    current && commit_q.third && double_fault |-> !commit[0] && !commit[1] && verdict_o.mismatch)
+  else $error("double fault of slot %0d committed", commit_slot);
+
+  vote_commits_majority :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    current && commit_q.third |-> (good && vote_backed) || verdict_o.mismatch
+                                  || verdict_o.param_error)
+  else $error("vote of slot %0d neither backed by two results nor refused", commit_slot);
+
+  corrected_only_by_vote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_o.corrected |-> commit_q.third)
+  else $error("corrected verdict without a third pass");
 
   for (genvar c = 0; c < Copies; c++) begin : g_known
     result_known :
@@ -361,6 +489,12 @@ module lul_fault_manager
         result_i[c]
     ))
     else $error("copy %0d delivered an unknown result", c);
+
+    pass_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_i[c].valid |-> result_i[c].tag.pass == LastPass || result_i[c].tag.pass == 2'd0
+                            || result_i[c].tag.pass == ThirdPass)
+    else $error("copy %0d delivered a result of pass %0d", c, result_i[c].tag.pass);
   end
 
   verdict_known :

@@ -34,6 +34,7 @@ module lul_sequencer
   // ==========================================================================
 
   localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
+  localparam logic [1:0] ThirdPass = 2'd2;
 
   typedef logic [$clog2(RecordWords)-1:0] word_t;
 
@@ -60,9 +61,10 @@ module lul_sequencer
     end
   endfunction
 
-  // Later passes turn the lanes by one more position, the barrel build keeps rotation 0 on pass 0.
+  // The end-cap build turns the lanes by one position a pass. The barrel build runs pass 0 at
+  // rotation 0 and its third pass at rotation 1.
   function automatic logic [1:0] pass_rotation(logic [1:0] pass);
-    if (Cfg.copies > 1) return (pass == 2'd0) ? 2'd0 : 2'd1;
+    if (Cfg.copies > 1) return (pass == ThirdPass) ? 2'd1 : 2'd0;
     return pass;
   endfunction
 
@@ -83,6 +85,7 @@ module lul_sequencer
   logic                         grant           [Slots];
   logic                         issuing         [Slots];
   logic                         abort           [Slots];
+  logic                         squash          [Slots];
   lul_retire_t                  slot_retire     [Slots];
   logic                         retire_accept   [Slots];
   logic                         slot_free       [Slots];
@@ -238,6 +241,7 @@ module lul_sequencer
         .issuing_pass_i (issuer_q.pass),
         .verdict_i      (verdict_i),
         .abort_o        (abort[s]),
+        .squash_o       (squash[s]),
         .retire_o       (slot_retire[s]),
         .retire_accept_i(retire_accept[s]),
         .free_o         (slot_free[s]),
@@ -269,9 +273,10 @@ module lul_sequencer
     for (int s = 0; s < Slots; s++) issuing[s] = issuer_q.active && (issuer_q.slot == 1'(s));
   end
 
-  // An aborted road gives up the rest of its chunk to the other slot.
-  assign boundary   = !issuer_q.active || issuing_last || abort[issuer_q.slot];
-  assign granted    = boundary && (ready[0] || ready[1]);
+  // An aborted or squashed chunk gives up the rest of its cycles.
+  assign boundary   = !issuer_q.active || issuing_last || abort[issuer_q.slot]
+                      || squash[issuer_q.slot];
+  assign granted = boundary && (ready[0] || ready[1]);
   assign grant_slot = ready[!issuer_q.slot] ? !issuer_q.slot : issuer_q.slot;
 
   always_comb begin
@@ -361,17 +366,18 @@ module lul_sequencer
     else if (cand_pop_o || release_o.valid) held_q <= held_d;
   end
 
-  // verdicts owed per slot, one per step or head whose last pass has issued
+  // verdicts owed per slot, one per step, head or third pass whose last pass has issued
   for (genvar s = 0; s < Slots; s++) begin : g_owed
     logic owe;
     logic pay;
 
-    assign owe = issuing[s] && issuing_last && (issuer_q.pass == LastPass) && !abort[s];
+    assign owe = issuing[s] && issuing_last && !abort[s] && !squash[s]
+                 && (issuer_q.pass == LastPass || issuer_q.pass == ThirdPass);
     assign pay = verdict_i.valid && (verdict_i.slot == 1'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) verdicts_owed_q[s] <= '0;
-      else if (load[s] || abort[s]) verdicts_owed_q[s] <= '0;
+      else if (load[s] || abort[s] || squash[s]) verdicts_owed_q[s] <= '0;
       else if (owe != pay)
         verdicts_owed_q[s] <= owe ? verdicts_owed_q[s] + 3'd1 : verdicts_owed_q[s] - 3'd1;
     end

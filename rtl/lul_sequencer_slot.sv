@@ -41,6 +41,7 @@ module lul_sequencer_slot
     // verdicts and retire
     input  lul_verdict_t                  verdict_i,
     output logic                          abort_o,
+    output logic                          squash_o,
     output lul_retire_t                   retire_o,
     input  logic                          retire_accept_i,
     // state
@@ -59,9 +60,13 @@ module lul_sequencer_slot
 
   // Pass 0 always exists, the end-cap build adds pass 1 on the same copy.
   localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
+  localparam logic [1:0] ThirdPass = 2'd2;
 
   // Pass 0 of the next step may issue no earlier than four cycles after unit 7 of the last pass.
-  localparam logic [1:0] StepGap = 2'd2;
+  localparam logic [2:0] StepGap = 3'd2;
+
+  // After a third pass the next chunk waits for the vote, which it reads from the committed state.
+  localparam logic [2:0] VoteGap = 3'd4;
 
   // The verdict of a step or head comes five cycles after its last issue cycle.
   localparam int unsigned VerdictDelay = 5;
@@ -78,10 +83,13 @@ module lul_sequencer_slot
     logic [1:0]  pass;        // pass of the next chunk
     logic        head_phase;  // the next chunk with pass > 0 belongs to the head
     logic        first;       // nothing issued yet for this road
+    logic        ahead;       // the current step started before the previous step's verdict
+    logic        replay;      // the current step was squashed and issues again from pass 0
+    logic        rerun;       // a third pass is pending or was the last chunk granted
   } control_t;
 
   typedef struct packed {
-    logic [1:0]              hold;  // cycles left before the next step may be chosen
+    logic [2:0]              hold;  // cycles left before the next step may be chosen
     logic [VerdictDelay-1:0] due;   // verdicts owed, bit i arrives in VerdictDelay-1-i cycles
   } timer_t;
 
@@ -113,6 +121,7 @@ module lul_sequencer_slot
     logic        next_valid;
     step_input_t next;
     step_input_t current;
+    step_input_t previous;    // step before the current one, rerun if the current one is squashed
   } records_t;
 
   // lowest set bit of a layer mask
@@ -128,6 +137,7 @@ module lul_sequencer_slot
   // ==========================================================================
 
   control_t              control_q;
+  control_t              control_v;
   control_t              control_d;
   timer_t                timer_q;
   timer_t                timer_d;
@@ -247,11 +257,14 @@ module lul_sequencer_slot
   logic        verdict_bad;
   logic        verdict_early_head;
   logic        abort;
+  logic        squash;
   logic        head_done;
   logic        retire_leave;
   logic        more_steps;
   logic        record_ready;
+  logic        closing_pass;
   logic        step_start;
+  logic        step_consume;
   logic        chunk_done;
 
   assign running        = (control_q.state == SlotRun) || (control_q.state == SlotDrain);
@@ -270,61 +283,91 @@ module lul_sequencer_slot
   end
 
   // A verdict must arrive exactly when one is due, anything else is taken as lost state.
-  assign verdict_hit        = verdict_i.valid && (verdict_i.slot == 1'(Index)) && running;
-  assign verdict_due        = timer_q.due[VerdictDelay-1] && running;
-  assign verdict_lost       = verdict_due != verdict_hit;
-  assign verdict_bad        = verdict_hit && (verdict_i.mismatch || verdict_i.param_error);
+  // A mismatch after a third pass is a double fault, after the first compare it asks for a rerun.
+  assign verdict_hit = verdict_i.valid && (verdict_i.slot == 1'(Index)) && running;
+  assign verdict_due = timer_q.due[VerdictDelay-1] && running;
+  assign verdict_lost = verdict_due != verdict_hit;
+  assign verdict_bad = verdict_hit
+                       && (verdict_i.param_error || (verdict_i.mismatch && control_q.rerun));
   assign verdict_early_head = verdict_hit && verdict_i.head && (control_q.state != SlotDrain);
 
-  assign abort              = verdict_lost || verdict_bad || verdict_early_head || record_error;
-  assign head_done          = verdict_hit && verdict_i.head && !abort;
+  assign abort = verdict_lost || verdict_bad || verdict_early_head || record_error;
+  assign squash = verdict_hit && verdict_i.mismatch && !abort;
+  assign head_done = verdict_hit && verdict_i.head && !abort && !squash;
 
   // ==========================================================================
   // Next chunk
   // ==========================================================================
 
+  // A squash turns the slot to the third pass in the verdict cycle, so it can be granted at once.
+  always_comb begin
+    control_v = control_q;
+    if (squash) begin
+      control_v.state      = SlotRun;
+      control_v.pass       = ThirdPass;
+      control_v.head_phase = verdict_i.head;
+      control_v.ahead      = 1'b0;
+      control_v.replay     = control_q.ahead;
+      control_v.rerun      = 1'b1;
+    end else if (verdict_hit) begin
+      control_v.ahead = 1'b0;
+    end
+  end
+
   // A read in flight returns in this cycle, so it counts as a step still to come.
-  assign more_steps         = records_q.next_valid || record_valid_i || (|pending_q);
-  assign record_ready       = records_q.next_valid || (record_arrival && !record_error);
+  assign more_steps   = records_q.next_valid || record_valid_i || (|pending_q);
+  assign record_ready = records_q.next_valid || (record_arrival && !record_error);
 
   always_comb begin
-    chunk_pass_o  = control_q.pass;
-    chunk_head_o  = (control_q.pass == 2'd0) ? !more_steps : control_q.head_phase;
-    chunk_h_src_o = (control_q.pass == 2'd0 && !control_q.first) ? HSrcLatest : HSrcCommitted;
+    chunk_pass_o = control_v.pass;
+    chunk_head_o = (control_v.pass == 2'd0) ? !(more_steps || control_v.replay)
+                                            : control_v.head_phase;
+    chunk_h_src_o = (control_v.pass == 2'd0 && !control_v.first && !control_v.rerun) ? HSrcLatest
+                                                                                     : HSrcCommitted;
   end
 
   // Only a later pass of the same step may follow its own chunk without a gap.
   always_comb begin
-    ready_o = (control_q.state == SlotRun) && !abort && (timer_q.hold == '0);
-    if (control_q.pass == 2'd0 && !chunk_head_o && !record_ready) ready_o = 1'b0;
-    if (issuing_i && !(issuing_last_i && control_q.pass != 2'd0 && !control_q.head_phase)) begin
+    ready_o = (control_v.state == SlotRun) && !abort && (squash || timer_q.hold == '0);
+    if (control_v.pass == 2'd0 && !chunk_head_o && !control_v.replay && !record_ready) begin
+      ready_o = 1'b0;
+    end
+    if (issuing_i && !squash
+        && !(issuing_last_i && control_q.pass == 2'd1 && !control_q.head_phase)) begin
       ready_o = 1'b0;
     end
   end
 
-  assign step_start = grant_i && (control_q.pass == 2'd0) && !chunk_head_o;
-  assign chunk_done = issuing_i && issuing_last_i && (issuing_pass_i == LastPass);
+  assign closing_pass = (control_v.pass == LastPass) || (control_v.pass == ThirdPass);
+  assign step_start = grant_i && (control_v.pass == 2'd0) && !chunk_head_o;
+  assign step_consume = step_start && !control_v.replay;
+  assign chunk_done = issuing_i && issuing_last_i
+                      && (issuing_pass_i == LastPass || issuing_pass_i == ThirdPass);
 
   // ==========================================================================
   // Control
   // ==========================================================================
 
   always_comb begin
-    control_d      = control_q;
-    control_enable = 1'b0;
+    control_d      = control_v;
+    control_enable = verdict_hit;
 
     if (load_i) begin
-      control_d.state      = load_error_i ? SlotRetire : SlotRun;
-      control_d.pass       = 2'd0;
-      control_d.head_phase = 1'b0;
-      control_d.first      = 1'b1;
-      control_enable       = 1'b1;
+      control_d       = '0;
+      control_d.state = load_error_i ? SlotRetire : SlotRun;
+      control_d.first = 1'b1;
+      control_enable  = 1'b1;
     end else begin
       if (grant_i) begin
-        control_d.pass       = (control_q.pass == LastPass) ? 2'd0 : control_q.pass + 2'd1;
+        control_d.pass       = closing_pass ? 2'd0 : control_v.pass + 2'd1;
         control_d.head_phase = chunk_head_o;
         control_d.first      = 1'b0;
-        if (chunk_head_o && control_q.pass == LastPass) control_d.state = SlotDrain;
+        if (control_v.pass != ThirdPass) control_d.rerun = 1'b0;
+        if (chunk_head_o && closing_pass) control_d.state = SlotDrain;
+        if (step_start) begin
+          control_d.ahead  = (|timer_q.due) && !verdict_hit;
+          control_d.replay = 1'b0;
+        end
         control_enable = 1'b1;
       end
       if (running && (abort || head_done)) begin
@@ -342,13 +385,17 @@ module lul_sequencer_slot
   // Step gap and verdict timers
   // ==========================================================================
 
+  // A squash drops the verdict of a head issued ahead, because its results are dropped too.
   always_comb begin
     timer_d = timer_q;
-    if (timer_q.hold != '0) timer_d.hold = timer_q.hold - 2'd1;
+    if (timer_q.hold != '0) timer_d.hold = timer_q.hold - 3'd1;
     timer_d.due = {timer_q.due[VerdictDelay-2:0], chunk_done};
-    if (chunk_done && !issuing_head_i) timer_d.hold = StepGap;
-    if (load_i || abort) timer_d = '0;
-    timer_enable = load_i || abort || chunk_done || (timer_q.hold != '0) || (|timer_q.due);
+    if (chunk_done && !issuing_head_i) begin
+      timer_d.hold = (issuing_pass_i == ThirdPass) ? VoteGap : StepGap;
+    end
+    if (load_i || abort || squash) timer_d = '0;
+    timer_enable = load_i || abort || squash || chunk_done || (timer_q.hold != '0)
+                   || (|timer_q.due);
   end
 
   // ==========================================================================
@@ -359,7 +406,7 @@ module lul_sequencer_slot
   // any result stays in flight.
   always_comb begin
     gen_d      = gen_q + 2'd1;
-    gen_enable = (load_i && !load_error_i) || (running && abort && !control_q.first);
+    gen_enable = (load_i && !load_error_i) || (running && abort && !control_q.first) || squash;
   end
 
   // ==========================================================================
@@ -425,7 +472,7 @@ module lul_sequencer_slot
     end
   end
 
-  // A step may start on the record returning in the same cycle.
+  // A step may start on the record returning in the same cycle. A replayed step keeps its record.
   always_comb begin
     records_d      = records_q;
     records_enable = 1'b0;
@@ -434,12 +481,13 @@ module lul_sequencer_slot
       records_d.next_valid = 1'b0;
       records_enable       = 1'b1;
     end else begin
-      if (step_start) begin
+      if (step_consume) begin
+        records_d.previous   = records_q.current;
         records_d.current    = records_q.next_valid ? records_q.next : record_input;
         records_d.next_valid = 1'b0;
         records_enable       = 1'b1;
       end
-      if (record_arrival && !record_error && !(step_start && !records_q.next_valid)) begin
+      if (record_arrival && !record_error && !(step_consume && !records_q.next_valid)) begin
         records_d.next       = record_input;
         records_d.next_valid = 1'b1;
         records_enable       = 1'b1;
@@ -451,11 +499,17 @@ module lul_sequencer_slot
   // Outputs
   // ==========================================================================
 
+  step_input_t issued_input;
+
+  // The third pass of a step whose successor was squashed takes the older record.
+  assign issued_input = (control_q.rerun && control_q.replay) ? records_q.previous
+                                                              : records_q.current;
+
   always_comb begin
-    x_o[0] = ActWidth'({records_q.current.drift, 4'b0});
-    x_o[1] = ActWidth'({records_q.current.tot, 3'b0});
-    x_o[2] = ActWidth'({records_q.current.ht, 8'b0});
-    x_o[3] = ActWidth'({records_q.current.layer, 4'b0});
+    x_o[0] = ActWidth'({issued_input.drift, 4'b0});
+    x_o[1] = ActWidth'({issued_input.tot, 3'b0});
+    x_o[2] = ActWidth'({issued_input.ht, 8'b0});
+    x_o[3] = ActWidth'({issued_input.layer, 4'b0});
   end
 
   always_comb begin
@@ -474,6 +528,7 @@ module lul_sequencer_slot
   end
 
   assign abort_o        = running && abort;
+  assign squash_o       = squash;
   assign record_error_o = record_error;
   assign free_o         = (control_q.state == SlotFree);
   assign running_o      = running;
@@ -511,8 +566,33 @@ module lul_sequencer_slot
   else $error("slot %0d read granted without a request", Index);
 
   step_has_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_start |-> record_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_consume |-> record_ready)
   else $error("slot %0d started a step without its record", Index);
+
+  mismatch_reruns_or_aborts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_hit && verdict_i.mismatch |-> abort_o || squash)
+  else $error("slot %0d let a mismatch pass", Index);
+
+  squash_leads_to_third_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    squash |=> control_q.rerun && control_q.state != SlotRetire)
+  else $error("slot %0d squashed without a third pass", Index);
+
+  double_fault_aborts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_hit && control_q.rerun && verdict_i.mismatch |-> abort_o)
+  else $error("slot %0d went on after a double fault", Index);
+
+  corrected_only_after_third_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_hit && verdict_i.corrected |-> control_q.rerun)
+  else $error("slot %0d took a corrected verdict without a third pass", Index);
+
+  third_pass_after_squash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_i && chunk_pass_o == ThirdPass |-> control_v.rerun)
+  else $error("slot %0d granted a third pass without a mismatch", Index);
 
   retire_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_waiting |=> $stable(retire_o))

@@ -10,30 +10,59 @@ module tb_engine;
   // ==========================================================================
 
   localparam int unsigned Builds = 2;
-  localparam int unsigned MaxCands = 512;
+  localparam int unsigned MaxCands = 1024;
   localparam int unsigned RandomCands = 240;
   localparam int unsigned StreamRoads = 12;
-  localparam int unsigned Timeout = 200000;
+  localparam int unsigned StuckRoads = 16;
+  localparam int unsigned Timeout = 400000;
   localparam logic [7:0] Threshold = 8'd100;
+
+  // A voted step of a lone road starts its successor this many cycles later than a clean one.
+  localparam int RerunCycles = 15;
 
   // fault kinds placed on a candidate
   localparam int FaultNone = 0;
-  localparam int FaultMismatch = 1;
-  localparam int FaultHead = 2;
+  localparam int FaultFirst = 1;  // one wrong first result
+  localparam int FaultHead = 2;  // one wrong first head result
   localparam int FaultParam = 3;
   localparam int FaultHeader = 4;
   localparam int FaultRecord = 5;
-  localparam int FaultDrop = 6;
+  localparam int FaultDrop = 6;  // one first result lost
+  localparam int FaultLost = 7;  // the result that closes the step lost everywhere
+  localparam int FaultThirdOnly = 8;  // planted on a third pass that never runs
+  localparam int FaultRepeat = 9;  // input 0 wrong on its first and third pass, other values
+  localparam int FaultTwin = 10;  // barrel: copy 0 wrong twice with the same value
+  localparam int FaultDoubleFirst = 11;  // both first results wrong, different values
+  localparam int FaultDoubleThird = 12;  // one first result and the third result wrong
+  localparam int FaultHeadDouble = 13;  // both first head results wrong
+  localparam int FaultStuck = 14;  // permanent fault of copy 0 that depends on the rotation
+  localparam int FaultStuckAll = 15;  // permanent fault that no rotation escapes
+  localparam int FaultKinds = 16;
+
+  // expected end of a road
+  localparam int EndClean = 0;
+  localparam int EndCorrected = 1;
+  localparam int EndDouble = 2;
+  localparam int EndLost = 3;
+  localparam int EndParam = 4;
+  localparam int EndInput = 5;
+
+  // result inputs: barrel A1, B1, RA, RB; end-cap P1, P2, R
+  localparam int FaultInputs = 4;
+
+  typedef logic [ActWidth+CellWidth-1:0] cell_mask_t;
+  typedef logic [ScoreWidth:0] head_mask_t;
 
   // ==========================================================================
   // Clock, reset and cycle count
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors   [Builds];
-  bit   finished [Builds];
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int          cycle = 0;
+  int          errors       [Builds];
+  int unsigned passed       [Builds];
+  bit          finished     [Builds];
 
   always #5 clk = ~clk;
 
@@ -75,6 +104,13 @@ module tb_engine;
     return x;
   endfunction
 
+  // three different single-bit masks
+  function automatic void pick_bits(int width, output int bits[3]);
+    bits[0] = $urandom_range(width - 1);
+    do bits[1] = $urandom_range(width - 1); while (bits[1] == bits[0]);
+    do bits[2] = $urandom_range(width - 1); while (bits[2] == bits[0] || bits[2] == bits[1]);
+  endfunction
+
   // ==========================================================================
   // One test bench per build
   // ==========================================================================
@@ -114,6 +150,9 @@ module tb_engine;
     lul_c_vec_t       [ Slots-1:0]            c_committed;
     lul_h_vec_t       [Copies-1:0][Slots-1:0] h_latest;
     logic                                     mismatch;
+    logic                                     corrected_first;
+    logic                                     corrected_second;
+    logic                                     double_fault;
 
     lul_sequencer #(
         .Cfg(Cfg)
@@ -154,19 +193,32 @@ module tb_engine;
         .c_committed_o     (c_committed),
         .h_latest_o        (h_latest),
         .verdict_o         (verdict),
-        .mismatch_o        (mismatch)
+        .mismatch_o        (mismatch),
+        .corrected_first_o (corrected_first),
+        .corrected_second_o(corrected_second),
+        .double_fault_o    (double_fault)
     );
 
     // ------------------------------------------------------------------------
-    // Candidates and their expected outcome
+    // Candidates, planted faults and expected outcome
     // ------------------------------------------------------------------------
 
     lul_header_t                     cand_header              [  MaxCands];
     lul_record_word_t                cand_words               [  MaxCands] [RecordWords];
+    int                              cand_steps               [  MaxCands];
     int                              fault_kind               [  MaxCands];
-    int                              fault_step               [  MaxCands];
+    int                              fault_layer              [  MaxCands];
     int                              fault_unit               [  MaxCands];
-    int                              fault_where              [  MaxCands];
+    int                              fault_order              [  MaxCands];
+    cell_mask_t                      step_flip                [  MaxCands] [FaultInputs];
+    head_mask_t                      head_flip                [  MaxCands] [FaultInputs];
+    bit                              step_drop                [  MaxCands] [FaultInputs];
+    bit                              step_param               [  MaxCands];
+    cell_mask_t                      stuck_flip               [  MaxCands] [          3];
+    head_mask_t                      stuck_head               [  MaxCands] [          3];
+    int                              expect_end               [  MaxCands];
+    int                              expect_pulses            [  MaxCands] [          4];
+    int                              seen_pulses              [  MaxCands] [          4];
     logic             [ScoreWidth:0] ref_head                 [  MaxCands];
     logic                            popped_bank              [  MaxCands];
     int                              released                 [  MaxCands];
@@ -175,11 +227,10 @@ module tb_engine;
     int                              issue_count              [  MaxCands];
     int                              submitted = 0;
     int                              retired = 0;
-    int                              mismatches = 0;
+    int                              ends                     [         6];
+    int                              pulse_total              [         4];
     int                              input_errors = 0;
-    int                              planted_mismatches = 0;
     int                              planted_input_errors = 0;
-    int                              planted_drops = 0;
     int                              ready_percent = 100;
     int                              bank_percent = 0;
     int                              arrival_gap = 8;
@@ -198,16 +249,139 @@ module tb_engine;
       int unit;
       bit head;
       int pass;
+      int layer;
     } issue_entry_t;
 
     issue_entry_t issue_log[    $];
     int           slot_road[Slots];
-    int           slot_step[Slots];
 
     task automatic fail(string message);
       $error("%s: %s", (build == 0) ? "barrel" : "end-cap", message);
       errors[build]++;
     endtask
+
+    task automatic check(bit condition, string message);
+      if (condition) passed[build]++;
+      else fail(message);
+    endtask
+
+    // Expected end and verdict pulses (mismatch, first outvoted, second outvoted, double fault).
+    function automatic void expect_outcome(int id);
+      int steps = cand_steps[id];
+      int where = 0;
+      expect_pulses[id] = '{0, 0, 0, 0};
+      for (int i = 0; i < FaultInputs; i++) begin
+        if (step_flip[id][i] != '0 && i < 2) where = i;
+        if (head_flip[id][i] != '0 && i < 2) where = i;
+        if (step_drop[id][i] && i < 2) where = i;
+      end
+      case (fault_kind[id])
+        FaultNone, FaultThirdOnly: expect_end[id] = EndClean;
+        FaultFirst, FaultHead, FaultDrop: begin
+          expect_end[id] = EndCorrected;
+          expect_pulses[id] = '{1, where == 0, where == 1, 0};
+        end
+        FaultRepeat: begin
+          expect_end[id] = (Copies > 1) ? EndCorrected : EndDouble;
+          expect_pulses[id] = (Copies > 1) ? '{1, 1, 0, 0} : '{1, 0, 0, 1};
+        end
+        FaultTwin, FaultDoubleFirst, FaultDoubleThird, FaultHeadDouble, FaultStuckAll: begin
+          expect_end[id] = EndDouble;
+          expect_pulses[id] = '{1, 0, 0, 1};
+        end
+        FaultStuck: begin
+          expect_end[id] = EndCorrected;
+          expect_pulses[id] = '{steps + 1, steps + 1, 0, 0};
+        end
+        FaultLost: expect_end[id] = EndLost;
+        FaultParam: expect_end[id] = EndParam;
+        default: expect_end[id] = EndInput;
+      endcase
+    endfunction
+
+    // Plant the masks of a fault kind on the step at fault_layer, unit fault_unit.
+    function automatic void plant(int id, int kind);
+      int         cell_bits[3];
+      int         head_bits[3];
+      int         where;
+      cell_mask_t flip     [3];
+      head_mask_t hflip    [3];
+
+      pick_bits(ActWidth + CellWidth, cell_bits);
+      pick_bits(ScoreWidth + 1, head_bits);
+      for (int i = 0; i < 3; i++) begin
+        flip[i]  = cell_mask_t'(1) << cell_bits[i];
+        hflip[i] = head_mask_t'(1) << head_bits[i];
+      end
+      where = $urandom_range(1);
+
+      fault_kind[id] = kind;
+      step_param[id] = 1'b0;
+      for (int i = 0; i < FaultInputs; i++) begin
+        step_flip[id][i] = '0;
+        head_flip[id][i] = '0;
+        step_drop[id][i] = 1'b0;
+      end
+      for (int r = 0; r < 3; r++) begin
+        stuck_flip[id][r] = '0;
+        stuck_head[id][r] = '0;
+      end
+
+      case (kind)
+        FaultFirst: step_flip[id][where] = flip[0];
+        FaultHead: head_flip[id][where] = hflip[0];
+        FaultParam: step_param[id] = 1'b1;
+        FaultDrop: begin
+          // End-cap pass 1 closes the step with unit 7, losing it is FaultLost.
+          if (Copies == 1 && where == 1) fault_unit[id] = $urandom_range(Units - 2);
+          step_drop[id][where] = 1'b1;
+        end
+        FaultLost: begin
+          fault_unit[id]   = Units - 1;
+          step_drop[id][1] = 1'b1;
+          if (Copies > 1) step_drop[id][0] = 1'b1;
+        end
+        FaultThirdOnly: step_flip[id][2+$urandom_range(Copies-1)] = flip[0];
+        FaultRepeat: begin
+          step_flip[id][0] = flip[0];
+          step_flip[id][2] = flip[1];
+        end
+        FaultTwin: begin
+          step_flip[id][0] = flip[0];
+          step_flip[id][2] = flip[0];
+        end
+        FaultDoubleFirst: begin
+          step_flip[id][0] = flip[0];
+          step_flip[id][1] = flip[1];
+        end
+        FaultDoubleThird: begin
+          step_flip[id][1] = flip[0];
+          step_flip[id][2] = flip[1];
+          // Both barrel copies wrong on the third pass, with the same or with other values.
+          if (Copies > 1) step_flip[id][3] = $urandom_range(1) ? flip[1] : flip[2];
+        end
+        FaultHeadDouble: begin
+          head_flip[id][0] = hflip[0];
+          head_flip[id][1] = hflip[1];
+        end
+        FaultStuck: begin
+          stuck_flip[id][0] = flip[0];
+          stuck_head[id][0] = hflip[0];
+          if (Copies > 1) begin
+            stuck_flip[id][1] = flip[1];
+            stuck_head[id][1] = hflip[1];
+          end
+        end
+        FaultStuckAll: begin
+          for (int r = 0; r < 3; r++) begin
+            stuck_flip[id][r] = (Copies > 1) ? flip[0] : flip[r];
+            stuck_head[id][r] = (Copies > 1) ? hflip[0] : hflip[r];
+          end
+        end
+        default: ;
+      endcase
+      expect_outcome(id);
+    endfunction
 
     // Build a candidate with random records on the layers of the mask.
     task automatic make_candidate(input logic [Layers-1:0] mask, input int kind, output int id);
@@ -228,24 +402,19 @@ module tb_engine;
           order.push_back(l);
         end
       end
+      cand_steps[id] = order.size();
 
-      fault_kind[id] = kind;
-      if (kind == FaultMismatch || kind == FaultHead) planted_mismatches++;
       if (kind == FaultHeader || kind == FaultRecord) planted_input_errors++;
-      if (kind == FaultDrop) planted_drops++;
-      fault_step[id]  = (order.size() > 0) ? int'($urandom_range(order.size() - 1)) : 0;
+      fault_order[id] = int'($urandom_range(order.size() - 1));
+      fault_layer[id] = order[fault_order[id]];
       fault_unit[id]  = $urandom_range(Units - 1);
-      fault_where[id] = $urandom_range(1);
-      // A lost last result in both barrel copies, or in end-cap pass 1, leaves no verdict at all.
-      if (kind == FaultDrop && $urandom_range(1) == 0) begin
-        fault_unit[id]  = Units - 1;
-        fault_where[id] = (Copies > 1) ? 2 : 1;
-      end
+      plant(id, kind);
+
       // even parity, then the planted error
       for (int l = 0; l < Layers; l++) begin
         if (mask[l]) records[l].parity = ^{records[l].ht, records[l].tot, records[l].drift};
       end
-      if (kind == FaultRecord) records[order[fault_step[id]]].parity ^= 1'b1;
+      if (kind == FaultRecord) records[fault_layer[id]].parity ^= 1'b1;
       for (int w = 0; w < RecordWords; w++) begin
         for (int r = 0; r < RecordsPerWord; r++) cand_words[id][w][r] = records[4*w+r];
       end
@@ -277,6 +446,7 @@ module tb_engine;
       issue_count[id]  = 0;
       pop_cycle[id]    = -1;
       retire_cycle[id] = -1;
+      seen_pulses[id]  = '{0, 0, 0, 0};
     endtask
 
     task automatic submit(input logic [Layers-1:0] mask, input int kind, output int id);
@@ -284,11 +454,17 @@ module tb_engine;
       arrivals.push_back(id);
     endtask
 
+    // Move the planted step fault of a road that has not started yet.
+    function automatic void place(int id, int layer, int unit);
+      fault_layer[id] = layer;
+      fault_unit[id]  = unit;
+    endfunction
+
     task automatic wait_done(string phase);
       int start = cycle;
       while (retired < submitted && cycle - start < Timeout) @(posedge clk);
-      if (retired < submitted)
-        fail($sformatf("%s: %0d of %0d roads retired", phase, retired, submitted));
+      check(retired == submitted, $sformatf(
+            "%s: %0d of %0d roads retired", phase, retired, submitted));
       repeat (20) @(posedge clk);
     endtask
 
@@ -298,6 +474,8 @@ module tb_engine;
 
     initial begin
       for (int e = 0; e < QueueDepth; e++) entry_id[e] = -1;
+      for (int i = 0; i < 6; i++) ends[i] = 0;
+      for (int i = 0; i < 4; i++) pulse_total[i] = 0;
       cand_head    = '0;
       record_data  = '0;
       bank_active  = 1'b0;
@@ -323,20 +501,36 @@ module tb_engine;
             expect_retire.hit_count = cand_header[id].hit_count;
             expect_retire.road      = cand_header[id].road;
             expect_retire.crossing  = cand_header[id].crossing;
-            case (fault_kind[id])
-              FaultNone: {expect_retire.score, expect_retire.decision} = ref_head[id];
-              FaultMismatch, FaultHead, FaultDrop: expect_retire.uncorrectable = 1'b1;
-              FaultParam: expect_retire.param_error = 1'b1;
+            case (expect_end[id])
+              EndClean: {expect_retire.score, expect_retire.decision} = ref_head[id];
+              EndCorrected: begin
+                {expect_retire.score, expect_retire.decision} = ref_head[id];
+                expect_retire.corrected = 1'b1;
+              end
+              EndDouble, EndLost: expect_retire.uncorrectable = 1'b1;
+              EndParam: expect_retire.param_error = 1'b1;
               default: expect_retire.input_error = 1'b1;
             endcase
-            if (retire !== expect_retire) begin
-              fail($sformatf("road %0d retired %p, expected %p", id, retire, expect_retire));
+            check(retire === expect_retire, $sformatf(
+                  "road %0d (fault %0d) retired %p, expected %p",
+                  id,
+                  fault_kind[id],
+                  retire,
+                  expect_retire
+                  ));
+            check(seen_pulses[id] == expect_pulses[id], $sformatf(
+                  "road %0d (fault %0d) pulses %p, expected %p",
+                  id,
+                  fault_kind[id],
+                  seen_pulses[id],
+                  expect_pulses[id]
+                  ));
+            if (fault_kind[id] == FaultHeader || (fault_kind[id] == FaultRecord
+                                                  && fault_order[id] == 0)) begin
+              check(issue_count[id] == 0, $sformatf(
+                    "road %0d issued %0d cycles despite an input error", id, issue_count[id]));
             end
-            if ((fault_kind[id] == FaultHeader || (fault_kind[id] == FaultRecord
-                 && fault_step[id] == 0)) && issue_count[id] != 0) begin
-              fail($sformatf(
-                   "road %0d issued %0d cycles despite an input error", id, issue_count[id]));
-            end
+            ends[expect_end[id]]++;
             released[id]++;
             retire_cycle[id] = cycle;
             retired++;
@@ -353,10 +547,7 @@ module tb_engine;
             pop_cycle[id] = cycle;
             popped_bank[id] = bank_active;
             if (road_start_valid != (fault_kind[id] != FaultHeader)) fail("road start mismatch");
-            if (road_start_valid) begin
-              slot_road[road_start_slot] <= id;
-              slot_step[road_start_slot] <= -1;
-            end
+            if (road_start_valid) slot_road[road_start_slot] <= id;
           end
         end
 
@@ -394,23 +585,49 @@ module tb_engine;
     end
 
     // ------------------------------------------------------------------------
-    // Issue log and step tracking
+    // Issue log and verdict pulses
     // ------------------------------------------------------------------------
+
+    int issue_layer;
 
     always @(posedge clk) begin
       if (rst_n && issue.valid) begin
         int s;
         s = issue.tag.slot;
-        issue_log.push_back('{cycle, slot_road[s], s, issue.tag.unit, issue.tag.head, issue.tag.pass
-                            });
+        if (issue.tag.step_first) issue_layer = int'(x_vec[3] >> 4);
+        issue_log.push_back('{cycle, slot_road[s], s, issue.tag.unit, issue.tag.head,
+                            issue.tag.pass, issue.tag.head ? -1 : issue_layer});
         issue_count[slot_road[s]]++;
-        if (issue.tag.step_first && !issue.tag.head && issue.tag.pass == 0) begin
-          slot_step[s] <= slot_step[s] + 1;
+        if (issue.tag.rotation != ((Copies > 1) ? 2'(issue.tag.pass != 0) : issue.tag.pass)) begin
+          fail($sformatf("rotation %0d on pass %0d", issue.tag.rotation, issue.tag.pass));
         end
-        if (issue.tag.rotation != ((issue.tag.pass == 0) ? 2'd0 : 2'd1))
-          fail("rotation differs from pass");
+        if (issue.tag.pass > 2 || (Copies > 1 && issue.tag.pass == 1)) begin
+          fail($sformatf("pass %0d issued", issue.tag.pass));
+        end
+        if (issue.tag.pass != 0 && issue.tag.h_src != HSrcCommitted) begin
+          fail("later pass reads the latest h");
+        end
         if (issue.tag.step_first != (issue.tag.unit == 0)) fail("step_first off unit 0");
         if (issue.tag.bank != popped_bank[slot_road[s]]) fail("issue carries the wrong bank");
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        logic [3:0] pulses;
+        int         id;
+        pulses = {double_fault, corrected_second, corrected_first, mismatch};
+        if (pulses != '0 && !verdict.valid) fail("verdict pulse without a verdict");
+        if (verdict.valid) begin
+          id = slot_road[verdict.slot];
+          for (int p = 0; p < 4; p++) begin
+            if (pulses[p]) begin
+              seen_pulses[id][p]++;
+              pulse_total[p]++;
+            end
+          end
+        end
+        if (input_error) input_errors++;
       end
     end
 
@@ -424,7 +641,7 @@ module tb_engine;
         lul_tag_t   tag;
         lul_x_vec_t x;
         lul_h_vec_t h;
-        logic       corrupt;
+        cell_mask_t flip;
         logic       drop;
         logic       param_error;
       } stage_t;
@@ -435,6 +652,7 @@ module tb_engine;
       lul_result_t result_q;
       lul_x_vec_t  held_x;
       lul_h_vec_t  held_h;
+      int          held_layer;
 
       assign result[copy] = result_q;
 
@@ -448,11 +666,12 @@ module tb_engine;
           stage_t                               issued;
           lul_result_t                          out;
           int                                   road;
-          int                                   step;
-          int                                   where;
+          int                                   layer;
+          int                                   index;
+          int                                   rotation;
           logic        [ActWidth+CellWidth-1:0] next;
 
-          // F: activations on the first cycle of a chunk, planted faults
+          // F: activations on the first cycle of a chunk, planted faults by layer and input
           issued = '0;
           if (issue.valid) begin
             issued.valid = 1'b1;
@@ -461,23 +680,29 @@ module tb_engine;
               issued.x = x_vec;
               issued.h = (issue.tag.h_src == HSrcLatest) ? h_latest[copy][issue.tag.slot]
                                                          : h_committed[issue.tag.slot];
+              layer = int'(x_vec[3] >> 4);
               held_x <= issued.x;
               held_h <= issued.h;
+              held_layer <= layer;
             end else begin
               issued.x = held_x;
               issued.h = held_h;
+              layer    = held_layer;
             end
-            road = slot_road[issue.tag.slot];
-            step = slot_step[issue.tag.slot];
-            if (issue.tag.step_first && !issue.tag.head && issue.tag.pass == 0) step++;
-            where = (Copies > 1) ? copy : int'(issue.tag.pass);
+            road     = slot_road[issue.tag.slot];
+            rotation = int'(issue.tag.rotation);
+            if (issue.tag.pass == 2) index = 2 + copy;
+            else index = (Copies > 1) ? copy : int'(issue.tag.pass);
             if (issue.tag.head) begin
-              issued.corrupt = (fault_kind[road] == FaultHead) && (where == fault_where[road]);
-            end else if (step == fault_step[road] && issue.tag.unit == 3'(fault_unit[road])) begin
-              issued.corrupt = (fault_kind[road] == FaultMismatch) && (where == fault_where[road]);
-              issued.param_error = (fault_kind[road] == FaultParam) && (where == 0);
-              issued.drop = (fault_kind[road] == FaultDrop)
-                            && (where == fault_where[road] || fault_where[road] == 2);
+              issued.flip = cell_mask_t'(head_flip[road][index]);
+              if (copy == 0) issued.flip ^= cell_mask_t'(stuck_head[road][rotation]);
+            end else begin
+              issued.flip = (copy == 0) ? stuck_flip[road][rotation] : '0;
+              if (layer == fault_layer[road] && issue.tag.unit == 3'(fault_unit[road])) begin
+                issued.flip ^= step_flip[road][index];
+                issued.drop        = step_drop[road][index];
+                issued.param_error = step_param[road] && index == 0;
+              end
             end
           end
           fetch_q    <= issued;
@@ -491,14 +716,12 @@ module tb_engine;
             out.tag         = sum_q.tag;
             out.param_error = sum_q.param_error;
             if (sum_q.tag.head) begin
-              {out.score, out.decision} = head_score(sum_q.h);
-              if (sum_q.corrupt) out.score[0] = !out.score[0];
+              {out.score, out.decision} = head_score(sum_q.h) ^ sum_q.flip[ScoreWidth:0];
             end else begin
               next = unit_step(sum_q.tag.unit, sum_q.x, sum_q.h,
-                               c_committed[sum_q.tag.slot][sum_q.tag.unit]);
+                               c_committed[sum_q.tag.slot][sum_q.tag.unit]) ^ sum_q.flip;
               out.h = next[ActWidth+CellWidth-1:CellWidth];
               out.c = next[CellWidth-1:0];
-              if (sum_q.corrupt) out.h[0] = !out.h[0];
             end
           end
           result_q <= out;
@@ -506,24 +729,36 @@ module tb_engine;
       end
     end
 
-    always @(posedge clk) begin
-      if (rst_n && mismatch) mismatches++;
-      if (rst_n && input_error) input_errors++;
-    end
-
     // ------------------------------------------------------------------------
     // Schedule helpers
     // ------------------------------------------------------------------------
 
-    // first-cycle times of pass 0 of every step of a road
+    // first-cycle times of pass 0 of every step of a road, the last start of each layer
     function automatic void step_starts(int road, ref int starts[$]);
+      int layers[$];
       starts.delete();
       for (int i = 0; i < issue_log.size(); i++) begin
         if (issue_log[i].road == road && !issue_log[i].head && issue_log[i].pass == 0
             && issue_log[i].unit == 0) begin
-          starts.push_back(issue_log[i].cycle);
+          if (layers.size() > 0 && layers[$] == issue_log[i].layer) begin
+            starts[$] = issue_log[i].cycle;
+          end else begin
+            layers.push_back(issue_log[i].layer);
+            starts.push_back(issue_log[i].cycle);
+          end
         end
       end
+    endfunction
+
+    function automatic int step_start_of(int road, int layer);
+      int start = -1;
+      for (int i = 0; i < issue_log.size(); i++) begin
+        if (issue_log[i].road == road && !issue_log[i].head && issue_log[i].pass == 0
+            && issue_log[i].unit == 0 && issue_log[i].layer == layer) begin
+          start = issue_log[i].cycle;
+        end
+      end
+      return start;
     endfunction
 
     function automatic int last_step_cycle(int road);
@@ -548,6 +783,24 @@ module tb_engine;
       return -1;
     endfunction
 
+    // the head that counted, after any squashed one
+    function automatic int final_head_cycle(int road, int pass);
+      int last = -1;
+      for (int i = 0; i < issue_log.size(); i++) begin
+        if (issue_log[i].road == road && issue_log[i].head && issue_log[i].pass == pass) begin
+          last = issue_log[i].cycle;
+        end
+      end
+      return last;
+    endfunction
+
+    function automatic int last_head_cycle(int road);
+      int last = -1;
+      for (int i = 0; i < issue_log.size(); i++)
+      if (issue_log[i].road == road && issue_log[i].head) last = issue_log[i].cycle;
+      return last;
+    endfunction
+
     function automatic int idle_cycles(int from, int to);
       int busy = 0;
       for (int i = 0; i < issue_log.size(); i++)
@@ -560,18 +813,23 @@ module tb_engine;
     // ------------------------------------------------------------------------
 
     initial begin
-      string name;
-      int    id;
-      int    other;
-      int    starts[$];
-      int    span;
-      int    stream_first;
-      int    stream_last;
-      int    kind;
-      logic [Layers-1:0] mask;
+      string              name;
+      int                 id;
+      int                 other;
+      int                 starts          [$];
+      int                 span;
+      int                 stream_first;
+      int                 stream_last;
+      int                 kind;
+      int                 period;
+      int                 directed        [$];
+      int                 random_kinds    [$];
+      int                 corrected_roads;
+      logic  [Layers-1:0] mask;
 
       name = (build == 0) ? "barrel" : "end-cap";
       errors[build] = 0;
+      passed[build] = 0;
       finished[build] = 1'b0;
       wait (rst_n);
       repeat (3) @(posedge clk);
@@ -581,24 +839,56 @@ module tb_engine;
       wait_done("lone road");
       step_starts(id, starts);
       for (int k = 1; k < starts.size(); k++) begin
-        if (starts[k] - starts[k-1] != StepPeriod) begin
-          fail($sformatf("lone road step %0d period %0d", k, starts[k] - starts[k-1]));
-        end
+        check(starts[k] - starts[k-1] == StepPeriod, $sformatf(
+              "lone road step %0d period %0d", k, starts[k] - starts[k-1]));
       end
       span = last_step_cycle(id) - starts[0] + 1;
-      if (span != 31 * StepPeriod + IssuesPerStep)
-        fail($sformatf("lone road steps span %0d", span));
-      if (issue_count[id] != 32 * IssuesPerStep + LastPass + 1) begin
-        fail($sformatf("lone road issued %0d cycles", issue_count[id]));
-      end
-      if (head_cycle(id, 0) != last_step_cycle(id) + 4)
-        fail("head not four cycles after the last step");
-      if (LastPass == 1 && head_cycle(id, 1) != last_step_cycle(id) + 6) begin
-        fail("second head cycle not six cycles after the last step");
+      check(span == 31 * StepPeriod + IssuesPerStep, $sformatf("lone road steps span %0d", span));
+      check(issue_count[id] == 32 * IssuesPerStep + LastPass + 1, $sformatf(
+            "lone road issued %0d cycles", issue_count[id]));
+      check(head_cycle(id, 0) == last_step_cycle(id) + 4,
+            "head not four cycles after the last step");
+      if (LastPass == 1) begin
+        check(head_cycle(id, 1) == last_step_cycle(id) + 6,
+              "second head cycle not six cycles after the last step");
       end
       $display("%s lone road: load %0d, steps %0d cycles, issue cycles %0d, head +%0d, retire +%0d",
                name, first_issue(id) - pop_cycle[id], span, issue_count[id], head_cycle(id, 0
                ) - last_step_cycle(id), retire_cycle[id] - last_step_cycle(id));
+
+      // lone road with one voted step in the middle, the next step squashed and replayed
+      submit('1, FaultFirst, id);
+      place(id, 12, 3);
+      wait_done("lone voted step");
+      step_starts(id, starts);
+      check(starts.size() == 32, $sformatf("voted road started %0d layers", starts.size()));
+      for (int k = 1; k < starts.size(); k++) begin
+        period = (k == 13) ? StepPeriod + RerunCycles : StepPeriod;
+        check(starts[k] - starts[k-1] == period, $sformatf(
+              "voted road step %0d period %0d, expected %0d", k, starts[k] - starts[k-1], period));
+      end
+      $display("%s lone road with a vote: step 12 to 13 in %0d cycles, %0d more than a clean step",
+               name, starts[13] - starts[12], starts[13] - starts[12] - StepPeriod);
+
+      // A vote on the last step squashes the head issued ahead, which then waits for the vote.
+      submit('1, FaultFirst, id);
+      place(id, Layers - 1, Units - 1);
+      wait_done("lone voted last step");
+      check(final_head_cycle(id, 0) - last_step_cycle(id) == 6, $sformatf(
+            "head %0d cycles after the third pass of the last step",
+            final_head_cycle(
+                id, 0
+            ) - last_step_cycle(
+                id
+            )
+            ));
+
+      // vote on the head
+      submit('1, FaultHead, other);
+      wait_done("lone voted head");
+      $display("%s voted last step: head +%0d after the third pass; voted head: third pass +%0d",
+               name, final_head_cycle(id, 0) - last_step_cycle(id), last_head_cycle(other
+               ) - head_cycle(other, 0));
 
       // two roads side by side
       submit('1, FaultNone, id);
@@ -606,18 +896,29 @@ module tb_engine;
       wait_done("road pair");
       step_starts(id, starts);
       for (int k = 1; k < starts.size(); k++) begin
-        if (starts[k-1] >= first_issue(
-                other
-            ) && starts[k] < last_step_cycle(
-                other
-            ) && starts[k] - starts[k-1] != PairPeriod) begin
-          fail($sformatf("paired step %0d period %0d", k, starts[k] - starts[k-1]));
+        if (starts[k-1] >= first_issue(other) && starts[k] < last_step_cycle(other)) begin
+          check(starts[k] - starts[k-1] == PairPeriod, $sformatf(
+                "paired step %0d period %0d", k, starts[k] - starts[k-1]));
         end
       end
       span = idle_cycles(first_issue(other), last_step_cycle(id));
-      if (span != 0) fail($sformatf("%0d idle issue cycles with two busy slots", span));
+      check(span == 0, $sformatf("%0d idle issue cycles with two busy slots", span));
       $display("%s road pair: second road loaded %0d cycles after its pop, idle %0d", name,
                first_issue(other) - pop_cycle[other], span);
+
+      // a stuck road beside a clean one: third passes take only the stuck slot's turns
+      submit('1, FaultStuck, id);
+      submit('1, FaultNone, other);
+      wait_done("stuck and clean pair");
+      step_starts(other, starts);
+      for (int k = 1; k < starts.size(); k++) begin
+        check(starts[k] - starts[k-1] == PairPeriod, $sformatf(
+              "step %0d beside a stuck road period %0d", k, starts[k] - starts[k-1]));
+      end
+      span = idle_cycles(first_issue(other), last_step_cycle(other));
+      check(span == 0, $sformatf("%0d idle issue cycles beside a stuck road", span));
+      $display("%s stuck beside clean: clean road idle %0d, stuck road %0d issue cycles", name,
+               span, issue_count[id]);
 
       // back-to-back stream
       stream_first = submitted;
@@ -628,9 +929,51 @@ module tb_engine;
       $display("%s stream: %0d issue port cycles a road, %0d of them idle", name,
                span / StreamRoads, idle_cycles(
                first_issue(stream_first), head_cycle(stream_last, LastPass)) / StreamRoads);
-      if (span > RoadCycles * StreamRoads) fail("stream slower than the throughput target");
+      check(span <= RoadCycles * StreamRoads, "stream slower than the throughput target");
+
+      // every fault kind, alone and then all at once
+      directed = '{
+          FaultFirst,
+          FaultHead,
+          FaultDrop,
+          FaultLost,
+          FaultThirdOnly,
+          FaultRepeat,
+          FaultDoubleFirst,
+          FaultDoubleThird,
+          FaultHeadDouble,
+          FaultStuck,
+          FaultStuckAll,
+          FaultParam,
+          FaultRecord,
+          FaultHeader
+      };
+      if (Copies > 1) directed.push_back(FaultTwin);
+      for (int round = 0; round < 2; round++) begin
+        foreach (directed[i]) begin
+          for (int trial = 0; trial < 2; trial++) begin
+            mask = Layers'({$urandom, $urandom}) | Layers'(32'h0001_0001);
+            submit(mask, directed[i], id);
+            if (round == 0) wait_done($sformatf("fault kind %0d", directed[i]));
+          end
+        end
+      end
+      wait_done("fault kinds together");
+
+      // permanent fault on every road of a busy stream
+      corrected_roads = ends[EndCorrected];
+      for (int r = 0; r < StuckRoads; r++) begin
+        mask = ($urandom_range(1) == 0) ? '1 : Layers'({$urandom, $urandom});
+        if (mask == '0) mask = '1;
+        submit(mask, FaultStuck, id);
+      end
+      wait_done("stuck stream");
+      check(ends[EndCorrected] - corrected_roads == StuckRoads, $sformatf(
+            "%0d of %0d stuck roads corrected", ends[EndCorrected] - corrected_roads, StuckRoads));
 
       // random traffic, faults and back-pressure
+      for (int k = 1; k < FaultKinds; k++)
+      if (k != FaultTwin || Copies > 1) random_kinds.push_back(k);
       ready_percent = 70;
       bank_percent  = 20;
       arrival_gap   = 8;
@@ -639,7 +982,7 @@ module tb_engine;
         if ($urandom_range(3) == 0) mask = Layers'($urandom);
         if ($urandom_range(7) == 0) mask = Layers'(1) << $urandom_range(Layers - 1);
         if (mask == '0) mask = 32'h8000_0001;
-        kind = ($urandom_range(3) == 0) ? int'($urandom_range(FaultDrop, FaultMismatch)) :
+        kind = ($urandom_range(2) == 0) ? random_kinds[$urandom_range(random_kinds.size()-1)] :
             FaultNone;
         submit(mask, kind, id);
         if ($urandom_range(3) == 0) repeat ($urandom_range(300)) @(posedge clk);
@@ -647,21 +990,17 @@ module tb_engine;
       wait_done("random traffic");
 
       for (int i = 0; i < submitted; i++) begin
-        if (released[i] != 1) fail($sformatf("road %0d released %0d times", i, released[i]));
+        check(released[i] == 1, $sformatf("road %0d released %0d times", i, released[i]));
       end
-      if (mismatches < planted_mismatches || mismatches > planted_mismatches + planted_drops) begin
-        fail($sformatf(
-             "%0d mismatch verdicts for %0d planted faults and %0d lost results",
-             mismatches,
-             planted_mismatches,
-             planted_drops
-             ));
-      end
-      if (input_errors != planted_input_errors) begin
-        fail($sformatf("%0d input errors for %0d planted", input_errors, planted_input_errors));
-      end
-      $display("%s: %0d roads, %0d mismatch verdicts, %0d input errors, %0d errors", name,
-               submitted, mismatches, input_errors, errors[build]);
+      check(input_errors == planted_input_errors, $sformatf(
+            "%0d input errors for %0d planted", input_errors, planted_input_errors));
+      $display(
+          "%s: %0d roads, %0d clean, %0d corrected, %0d double faults, %0d lost, %0d param, %0d input",
+          name, submitted, ends[EndClean], ends[EndCorrected], ends[EndDouble], ends[EndLost],
+          ends[EndParam], ends[EndInput]);
+      $display("%s: pulses mismatch %0d, first outvoted %0d, second outvoted %0d, double %0d",
+               name, pulse_total[0], pulse_total[1], pulse_total[2], pulse_total[3]);
+      $display("%s: %0d checks passed, %0d failed", name, passed[build], errors[build]);
       finished[build] = 1'b1;
     end
   end
@@ -672,13 +1011,14 @@ module tb_engine;
 
   initial begin
     wait (finished[0] && finished[1]);
+    $display("%0d passed, %0d failed", passed[0] + passed[1], errors[0] + errors[1]);
     if (errors[0] + errors[1] == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors[0] + errors[1]);
     $finish;
   end
 
   initial begin
-    #(Timeout * 40);
+    #(Timeout * 80);
     $error("FAIL: timeout");
     $finish;
   end
