@@ -378,7 +378,11 @@ package lul_pkg;
     logic               cand_overflow;    // candidate dropped, pool full
     logic               road_done;        // road retired with a score
     logic               road_aborted;     // road retired without a score
-    logic               mismatch;         // step or head results differed
+    logic               mismatch;         // step or head results differed at the first compare
+    logic               corrected_first;  // vote outvoted the first input (A1 or P1)
+    logic               corrected_second; // vote outvoted the second input (B1 or P2)
+    logic               double_fault;     // third pass could not be voted
+    logic               uncorrectable;    // road retired with the uncorrectable flag
     logic               param_double;     // double-bit weight error on a fetch
     logic               param_single;     // corrected weight error on a fetch
     logic               input_error;      // header or record parity error in the sequencer

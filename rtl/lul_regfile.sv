@@ -79,7 +79,7 @@ module lul_regfile
 
   // Counter slots are address bits [7:1] of page 0x01. Slots 38 and 39 are
   // not mapped, so the engine counters sit two places lower in the array.
-  localparam int unsigned Counters = 48;
+  localparam int unsigned Counters = 51;
   localparam int unsigned CounterLate = Layers;
   localparam int unsigned CounterOrder = Layers + 1;
   localparam int unsigned CounterOverflow = Layers + 2;
@@ -96,6 +96,9 @@ module lul_regfile
   localparam int unsigned CounterParamSgl = Layers + 13;
   localparam int unsigned CounterInputErr = Layers + 14;
   localparam int unsigned CounterDecisions = Layers + 15;
+  localparam int unsigned CounterCorrFirst = Layers + 16;
+  localparam int unsigned CounterCorrSecond = Layers + 17;
+  localparam int unsigned CounterDoubleFault = Layers + 18;
   localparam int unsigned SlotGapStart = 38;
   localparam int unsigned SlotGapEnd = 40;
   localparam int unsigned SlotEnd = Counters + 2;
@@ -126,6 +129,7 @@ module lul_regfile
   // The clear takes the same stage, so it still meets the increments of its
   // own cycle at the counters.
   lul_status_t unit_status_q;
+  logic        counter_clear;
   logic        counter_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,7 +154,6 @@ module lul_regfile
   // verilator lint_on UNUSEDSIGNAL
   increment_t         count_increment[Counters];
   count_t             count_q        [Counters];
-  logic               counter_clear;
 
   assign ingest = unit_status_q.ingest;
 
@@ -176,6 +179,9 @@ module lul_regfile
     count_increment[CounterParamSgl]   = increment_t'(unit_status_q.param_single);
     count_increment[CounterInputErr]   = increment_t'(unit_status_q.input_error);
     count_increment[CounterDecisions]  = increment_t'(unit_status_q.decision_sent);
+    count_increment[CounterCorrFirst]  = increment_t'(unit_status_q.corrected_first);
+    count_increment[CounterCorrSecond] = increment_t'(unit_status_q.corrected_second);
+    count_increment[CounterDoubleFault] = increment_t'(unit_status_q.double_fault);
   end
 
   // A clear wins over an increment in the same cycle.
@@ -475,7 +481,7 @@ module lul_regfile
     unit_status_q.cand_overflow,
     unit_status_q.road_parity | config_error,
     unit_status_q.input_error,
-    unit_status_q.mismatch,
+    unit_status_q.uncorrectable,
     unit_status_q.param_double,
     unit_status_q.write_refused,
     unit_status_q.reload_failed

@@ -337,6 +337,9 @@ module lul_top
   // ==========================================================================
 
   logic mismatch;
+  logic corrected_first;
+  logic corrected_second;
+  logic double_fault;
 
   lul_fault_manager #(
     .Cfg(Cfg)
@@ -352,7 +355,10 @@ module lul_top
     .c_committed_o     (c_committed),
     .h_latest_o        (h_latest),
     .verdict_o         (verdict),
-    .mismatch_o        (mismatch)
+    .mismatch_o        (mismatch),
+    .corrected_first_o (corrected_first),
+    .corrected_second_o(corrected_second),
+    .double_fault_o    (double_fault)
   );
 
   // ==========================================================================
@@ -399,6 +405,10 @@ module lul_top
     status.road_aborted  = retire.valid & retire_ready
                          & (retire.uncorrectable | retire.param_error | retire.input_error);
     status.mismatch      = mismatch;
+    status.corrected_first  = corrected_first;
+    status.corrected_second = corrected_second;
+    status.double_fault  = double_fault;
+    status.uncorrectable = retire.valid & retire_ready & retire.uncorrectable;
     status.param_double  = fetch_double;
     status.param_single  = fetch_single;
     status.input_error   = input_error;

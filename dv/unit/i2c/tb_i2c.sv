@@ -299,8 +299,11 @@ module tb_i2c;
     count('h015E, s.param_single);
     count('h0160, s.input_error);
     count('h0162, s.decision_sent);
+    count('h0164, s.corrected_first);
+    count('h0166, s.corrected_second);
+    count('h0168, s.double_fault);
     model_status[2] |= s.param_double;
-    model_status[3] |= s.mismatch;
+    model_status[3] |= s.uncorrectable;
     model_status[4] |= s.input_error;
     model_status[5] |= s.road_parity;
     model_status[6] |= s.cand_overflow;
@@ -326,6 +329,7 @@ module tb_i2c;
     s.ingest.corrected = $urandom;
     {s.event_parity, s.cand_accepted, s.cand_overflow, s.road_done, s.road_aborted,
      s.mismatch, s.input_error, s.decision_sent} = 8'($urandom);
+    {s.corrected_first, s.corrected_second, s.double_fault, s.uncorrectable} = 4'($urandom);
     return s;
   endfunction
 
@@ -540,7 +544,7 @@ module tb_i2c;
   task automatic check_counters(string what);
     logic [7:0] data[$];
     int unsigned errors = 0;
-    bus_read(AddrDrop, 'h64, data);
+    bus_read(AddrDrop, 'h6A, data);
     foreach (model_counter[addr]) begin
       int unsigned offset = addr - AddrDrop;
       if ({data[offset+1], data[offset]} !== 16'(model_counter[addr])) begin
@@ -760,7 +764,7 @@ module tb_i2c;
     check(!alarm, "no alarm with a clear STATUS");
 
     s = '0;
-    s.mismatch = 1'b1;
+    s.uncorrectable = 1'b1;
     pulse(s);
     s = '0;
     s.road_parity = 1'b1;
