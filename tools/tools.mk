@@ -8,7 +8,7 @@ SIM_TOP        := --top
 SIM_SEED       := --seed
 SIM_DEFINE     := -D
 SIM_PLUSARG    := +
-SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+SIM_RANDOM_INIT := --two-state=random:@SEED@ --two-state-module lul_top
 
 # synthesis lint, latches refused outside the clock gate
 SYN_LINT       := gatesyn lint --rules chip --no-latches --blackbox lul_clock_gate
