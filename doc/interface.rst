@@ -100,7 +100,7 @@ Bits       Name              Meaning
                              param_error is set, or input_error aborted the road)
 [32]       decision          score >= THRESHOLD (zero when the score is forced to zero)
 [33]       corrected         a step of the road was corrected by a vote
-[34]       uncorrectable     the results of a step differed and could not be voted
+[34]       uncorrectable     a step of the road was a double fault
 [35]       param_error       a weight word of the road had a double-bit error
 [36]       input_error       a candidate header or record failed its parity check
 [37]       loss              a hit or a candidate was dropped since the previous word
@@ -291,13 +291,25 @@ and counts PARAM_DOUBLE.
 7. Fault flags
 ==============
 
-The barrel build computes each step on two datapath copies, the end-cap build
-twice on one copy with the lane assignment rotated. The two results of every step
-and of the head are compared in full. Equal results are committed. Different
-results abort the road, whose word has uncorrectable set with score and decision
-zero, and count MISMATCH. A road whose candidate header or a record fails its
-parity check is aborted with input_error set. Aborted roads release their pool
-entry like completed ones.
+The barrel build computes each step on two datapath copies at rotation 0. The
+end-cap build computes it twice on one copy, at rotations 0 and 1. The two results
+of every step and of the head (A1 and B1, or P1 and P2) are compared in full, and
+equal results are committed. Different results count MISMATCH and start a third
+pass from the committed state. In the barrel build both copies rerun the step at
+rotation 1, giving R_A and R_B. R is R_A when R_A equals R_B, or else whichever of
+the two equals A1 or B1 while the other equals neither. In the end-cap build the
+third pass runs at rotation 2 and gives R. A bitwise two-of-three vote of (A1, B1,
+R) or (P1, P2, R) is committed when R equals one of the other two inputs, the road
+continues and its word has corrected set. The outvoted input is counted in
+CORRECTED_FIRST or CORRECTED_SECOND. Otherwise the step is a double fault. It is
+never voted and is counted in DOUBLE_FAULT, and the road is aborted with
+uncorrectable set and score and decision zero. The head follows the same rules.
+
+A road whose candidate header or a record fails its parity check is aborted with
+input_error set. A double-bit parameter error aborts the road at once, without a
+third pass. Aborted roads release their pool entry like completed ones. A
+single-bit error corrected in the decision queue sets corrected, and a double-bit
+error there sets uncorrectable.
 
 8. Register map
 ===============
@@ -374,11 +386,14 @@ Address             Name             Access  Contents
 0x0154              EVENT_PARITY     RO      events discarded for a parity error
 0x0156              ROADS_DONE       RO      roads retired with a score
 0x0158              ROADS_ABORTED    RO      roads retired without a score
-0x015A              MISMATCH         RO      steps or heads whose results differed
+0x015A              MISMATCH         RO      steps or heads whose first two results differed
 0x015C              PARAM_DOUBLE     RO      double-bit parameter errors on a read
 0x015E              PARAM_SINGLE     RO      corrected parameter errors on a read
 0x0160              INPUT_ERROR      RO      header or record parity errors
 0x0162              DECISIONS        RO      decision words taken at the port
+0x0164              CORRECTED_FIRST  RO      voted steps or heads that outvoted A1 or P1
+0x0166              CORRECTED_SECOND RO      voted steps or heads that outvoted B1 or P2
+0x0168              DOUBLE_FAULT     RO      third passes that could not be voted
 0x0400 + 4r + b     ROAD_r           RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
 0x0800 + a          PARAM            RW      byte a of the shadow bank, a = 0..463
 ==================  ===============  ======  ==================================================================
@@ -400,7 +415,7 @@ Bit    Name                Set by
 0      RELOAD_FAILED       a reload that failed or was refused
 1      WRITE_REFUSED       a refused write to the shadow bank
 2      PARAM_DOUBLE        a double-bit parameter error on a read
-3      UNCORRECTABLE       a step or head whose results differed
+3      UNCORRECTABLE       a road retired with the uncorrectable flag
 4      INPUT_ERROR         a header or record parity error
 5      CONFIG_ERROR        a road-table or configuration parity error
 6      CAND_OVERFLOW       a candidate dropped on a full pool

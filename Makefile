@@ -1,0 +1,91 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests of Lullaby-LSTM
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+SEED    ?= 1
+CONFIGS := barrel endcap
+PYTHON  ?= python3
+
+VERILATOR     ?= verilator
+VL_SIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                 --x-assign unique --x-initial unique
+VL_LINT_FLAGS := --lint-only -Wall --timing rtl/lint.vlt
+SLANG         ?= slang
+SLANG_FLAGS   := --error-limit=50
+
+UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+
+.PHONY: all lint elab test units tests accuracy clean
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration, both builds
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%:
+	$(VERILATOR) $(VL_LINT_FLAGS) -f rtl/lul.f rtl/lul_$*.sv --top-module lul_$*
+	$(SLANG) $(SLANG_FLAGS) -f rtl/lul.f rtl/lul_$*.sv --top lul_$*
+
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab/$*
+	$(SYN_LINT) $(SYN_TOP) lul_$* -f rtl/lul.f rtl/lul_$*.sv > $(BUILD)/elab/$*/elab.log 2>&1 \
+	  || (cat $(BUILD)/elab/$*/elab.log; exit 1)
+	@tail -5 $(BUILD)/elab/$*/elab.log
+
+# -----------------------------------------------------------------------------
+# Unit tests, each on both simulators
+# -----------------------------------------------------------------------------
+
+units: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(SIM) -f dv/unit/$*/files.f $(SIM_TOP) tb_$* $(SIM_SEED) $(SEED) > $(BUILD)/unit/$*/sim.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$*/sim.log; exit 1)
+	@grep -E "passed|failed" $(BUILD)/unit/$*/sim.log | tail -1
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(BUILD)/unit/$*/vl -o tb > $(BUILD)/unit/$*/vl_build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$*/vl_build.log; exit 1)
+	$(BUILD)/unit/$*/vl/tb +verilator+seed+$(SEED) > $(BUILD)/unit/$*/vl.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$*/vl.log; exit 1)
+	@grep -E "passed|failed" $(BUILD)/unit/$*/vl.log | tail -1
+
+# -----------------------------------------------------------------------------
+# Top-level tests
+# -----------------------------------------------------------------------------
+
+test: units tests accuracy
+
+tests:
+	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
+	  SIM_DEFINE_FLAG="$(SIM_DEFINE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" bash dv/tb/run_tests.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Accuracy against the float model, barrel build
+# -----------------------------------------------------------------------------
+
+ACCURACY_ROADS ?= 20000
+
+accuracy:
+	@mkdir -p $(BUILD)/accuracy
+	$(PYTHON) dv/accuracy/tracks.py --count $(ACCURACY_ROADS) --seed 2024 --out $(BUILD)/accuracy
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/tb/files.f --top-module tb_top \
+	  -Mdir $(BUILD)/accuracy/vl -o tb > $(BUILD)/accuracy/vl_build.log 2>&1 \
+	  || (tail -40 $(BUILD)/accuracy/vl_build.log; exit 1)
+	$(BUILD)/accuracy/vl/tb +TEST=accuracy +ROADS=$(BUILD)/accuracy/roads.txt \
+	  +SCORES=$(BUILD)/accuracy/scores.txt > $(BUILD)/accuracy/sim.log 2>&1 \
+	  || (tail -40 $(BUILD)/accuracy/sim.log; exit 1)
+	$(PYTHON) dv/accuracy/compare.py --roads $(BUILD)/accuracy/roads.txt \
+	  --scores $(BUILD)/accuracy/scores.txt > $(BUILD)/accuracy/compare.log 2>&1; \
+	  status=$$?; cat $(BUILD)/accuracy/compare.log; exit $$status
