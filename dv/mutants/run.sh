@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : applies each mutant to a copy and runs its test
+# =============================================================================
+# Usage: run.sh TABLE UNITS...   (only rows of the named files run)
+set -uo pipefail
+table=$1; shift
+units=" $* "
+root=$(pwd)
+out=${BUILD:-build}/mutants
+mkdir -p "$out"
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 new=$5
+  local copy="$out/$id"
+  rm -rf "$copy"; mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  python3 - "$copy/$file" "$line" "$new" <<'PY' || { echo "$id NOT_APPLIED"; return; }
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  # a mutant that does not build is no kill
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing \
+        -f rtl/lul.f rtl/lul_barrel.sv --top-module lul_barrel) > "$copy/build.log" 2>&1; then
+    echo "$id NO_BUILD"; return
+  fi
+  if (cd "$copy" && timeout 900 make -s BUILD=build $test) > "$copy/test.log" 2>&1; then
+    echo "$id SURVIVED"
+  elif [ $? -eq 124 ]; then
+    echo "$id TIMEOUT"
+  else
+    echo "$id KILLED"
+  fi
+}
+export -f run_one
+export out root
+
+grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind test old new; do
+  [ -n "$id" ] || continue
+  name=$(basename "$file" .sv)
+  case "$units" in *" $name "*) printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$new";; esac
+done > "$out/selected.tsv"
+
+total=$(wc -l < "$out/selected.tsv")
+results=$(while IFS=$'\t' read -r id file line test new; do
+  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$new"
+done < "$out/selected.tsv" | xargs -0 -n 5 -P "${JOBS:-4}" bash -c 'run_one "$@"' _)
+echo "$results" | sort
+killed=$(echo "$results" | grep -c ' KILLED$' || true)
+echo "$killed passed, $((total - killed)) failed"
+[ "$killed" -eq "$total" ]
