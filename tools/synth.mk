@@ -1,0 +1,49 @@
+# ============================================================================
+# synth.mk : synthesis of both builds with gatesyn
+# ============================================================================
+
+SYNTH         := gatesyn
+SYNTH_BUILDS  := barrel endcap
+SYNTH_DIR      = $(or $(BUILD),build)/synth
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_PYTHON  ?= $(or $(PYTHON),python3)
+
+SYNTH_KIT     := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_CORNER  := slow_1p08V_125C
+SYNTH_MACRO   := RM_IHPSG13_2P_256x32_c2_bm_bist
+
+# macros' Liberty last
+SYNTH_LIBS    := $(SYNTH_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib \
+                 $(SYNTH_KIT)/sg13g2_sram/lib/$(SYNTH_MACRO)_$(SYNTH_CORNER).lib
+SYNTH_LEFS    := $(SYNTH_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+                 $(SYNTH_KIT)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+                 $(SYNTH_KIT)/sg13g2_sram/lef/$(SYNTH_MACRO).lef
+
+SYNTH_SDC     := syn/lul.sdc
+SYNTH_UNITS   := lul_top lul_ingest lul_road_builder lul_candidate_queue lul_sequencer \
+                 lul_param_store lul_mac_array lul_activation lul_fault_manager lul_output \
+                 lul_regfile lul_i2c_target lul_clock_gate
+
+SYNTH_OUTPUTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt memories.rpt \
+                 registers.tsv summary.txt synth.log
+
+# -----------------------------------------------------------------------------
+# One build
+# -----------------------------------------------------------------------------
+
+# Old reports are removed first, because a report that the run fails to write
+# would otherwise be read from the previous run.
+.PHONY: $(addprefix synth-,$(SYNTH_BUILDS))
+$(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@rm -f $(addprefix $(SYNTH_DIR)/$*/,$(SYNTH_OUTPUTS) lul_$*.v)
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_FILE_LIST=rtl/lul.f SYNTH_SDC=$(SYNTH_SDC) \
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_UNITS="$(SYNTH_UNITS)" \
+	  $(SYNTH) tools/synth.tcl $* $(SYNTH_DIR)/$* > $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  || (tail -40 $(SYNTH_DIR)/$*/synth.log; echo "synthesis of $* failed"; exit 1)
+	@if grep -q '\[SDC-' $(SYNTH_DIR)/$*/synth.log; then \
+	  grep '\[SDC-' $(SYNTH_DIR)/$*/synth.log; echo "constraints of $* not applied"; exit 1; \
+	fi
+	@grep -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/$*/synth.log || true
+	$(SYNTH_PYTHON) syn/report.py --build $* --dir $(SYNTH_DIR)/$* \
+	  $(addprefix --liberty ,$(SYNTH_LIBS))
