@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
@@ -19,7 +20,7 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units tests accuracy clean
+.PHONY: all lint elab test units tests accuracy mutants synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -68,6 +69,12 @@ tests:
 	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
 	  SIM_DEFINE_FLAG="$(SIM_DEFINE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" bash dv/tb/run_tests.sh
 
+# -----------------------------------------------------------------------------
+# Synthesis of the whole design, both builds
+# -----------------------------------------------------------------------------
+
+synth: synth-barrel synth-endcap
+
 clean:
 	rm -rf $(BUILD)
 
@@ -89,3 +96,17 @@ accuracy:
 	$(PYTHON) dv/accuracy/compare.py --roads $(BUILD)/accuracy/roads.txt \
 	  --scores $(BUILD)/accuracy/scores.txt > $(BUILD)/accuracy/compare.log 2>&1; \
 	  status=$$?; cat $(BUILD)/accuracy/compare.log; exit $$status
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs, each applied to a copy of the tree
+# -----------------------------------------------------------------------------
+
+# files whose own tests pass, so their share of the table runs
+MUTANT_UNITS := lul_mac_array lul_activation lul_road_builder lul_secded_dec lul_output \
+                lul_param_store lul_ingest_layer lul_ingest lul_candidate_queue lul_sequencer \
+                lul_sequencer_slot lul_fault_manager lul_regfile lul_i2c_target lul_fifo
+
+mutants:
+	BUILD=$(BUILD) JOBS=4 bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+
+ci: lint elab test mutants
