@@ -813,6 +813,17 @@ module tb_prim;
   // Sequence
   // ==========================================================================
 
+  // cycle watchdog, a hang fails the run
+  localparam int unsigned WatchdogCycles = 2_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    failed++;
+    $error("watchdog: no finish after %0d cycles", WatchdogCycles);
+    $display("tb_prim: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
   initial begin
     rst_n            = 1'b0;
     sync_rst_n       = 1'b0;
