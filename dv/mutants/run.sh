@@ -14,7 +14,7 @@ run_one() {
   local id=$1 file=$2 line=$3 test=$4 new=$5
   local copy="$out/$id"
   rm -rf "$copy"; mkdir -p "$copy"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  git -C "$root" archive HEAD | tar -C "$copy" -xf -
   python3 - "$copy/$file" "$line" "$new" <<'PY' || { echo "$id NOT_APPLIED"; return; }
 import sys
 path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
@@ -27,6 +27,17 @@ PY
   if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing \
         -f rtl/lul.f rtl/lul_barrel.sv --top-module lul_barrel) > "$copy/build.log" 2>&1; then
     echo "$id NO_BUILD"; return
+  fi
+  # a survivor proved equal to the original runs its proof instead
+  if grep -q "^$id	" "$root/dv/mutants/equivalent.txt"; then
+    local top
+    top=$(grep "^$id	" "$root/dv/mutants/equivalent.txt" | cut -f2)
+    if timeout 900 bash "$root/dv/mutants/equiv.sh" "$copy" "$file" "$top" > "$copy/equiv.log" 2>&1; then
+      echo "$id EQUIVALENT"
+    else
+      echo "$id NOT_PROVED"
+    fi
+    return
   fi
   if (cd "$copy" && timeout 900 make -s BUILD=build $test) > "$copy/test.log" 2>&1; then
     echo "$id SURVIVED"
@@ -50,6 +61,6 @@ results=$(while IFS=$'\t' read -r id file line test new; do
   printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$new"
 done < "$out/selected.tsv" | xargs -0 -n 5 -P "${JOBS:-4}" bash -c 'run_one "$@"' _)
 echo "$results" | sort
-killed=$(echo "$results" | grep -c ' KILLED$' || true)
+killed=$(echo "$results" | grep -cE ' (KILLED|EQUIVALENT)$' || true)
 echo "$killed passed, $((total - killed)) failed"
 [ "$killed" -eq "$total" ]
