@@ -1,0 +1,96 @@
+# Lullaby-LSTM
+
+Lullaby-LSTM is a radiation-tolerant electron-identification engine for a
+straw-tracker sector, written in SystemVerilog for IHP SG13G2 at 80 MHz. It aligns
+hits from 32 layers, builds candidates from 64 programmable roads and scores each
+candidate with an 8-unit LSTM with hardsigmoid gates on 48 multiply-accumulate
+lanes. The barrel build duplicates the datapath and compares the copies after
+every step. The end-cap build has one datapath and computes each step twice with
+the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
+
+```
+ layer hits x32 --> ingest ------> road builder ---> candidate pool ---> sequencer --+
+ bunch_reset ----->  FIFOs, SECDED  64 roads,         16 entries,         2 slots,    |
+                     aligner        2 event buffers   out-of-order free   3rd pass    |
+                                                                                      v
+                                 parameter store ---> MAC array, activation (x copies)
+                                 2 banks, CRC                                         |
+                                                                                      v
+ decision words <-- output queue <-- fault manager: compare, vote, TMR state <--------+
+ I2C <-----------> I2C target <---> register file: configuration, counters, road table
+```
+
+## Features
+
+- One RTL for both builds, chosen by `lul_pkg::lul_cfg_t` (`rtl/lul_barrel.sv`,
+  `rtl/lul_endcap.sv`).
+- Age-based hit alignment in SECDED-protected elastic FIFOs, with drop counters
+  per layer and per reason and a loss flag in the next decision word.
+- Road table with staged whole-entry writes, two event buffers, an 8-cycle scan
+  of 4 layers x 64 roads, minimum-hit and minimum-HT cuts.
+- 16-entry candidate pool with busy bits, an ordered waiting list, release at
+  retire and tail drop.
+- Two interleaved road slots with a four-cycle recurrence loop, unit 7 forwarded
+  into the lane registers and the next step issued speculatively.
+- Exact fixed-point LSTM cell: hardsigmoid and hardtanh without rounding, one
+  round-half-even per value, saturating 12-bit cell state.
+- Full compare of every step and head, third pass at a rotated lane assignment,
+  bitwise vote, double faults aborted with a flag, committed state in TMR.
+- Two parameter banks of SECDED flop words, CRC-16 checked reload, bank switch
+  at the passing check, per-copy decoders.
+- I2C target with a 16-bit register pointer, register file with saturating
+  counters and sticky status.
+
+## Use
+
+The test command of the project is
+
+```
+make ci
+```
+
+It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
+lint with latches refused, both builds), `test` (unit tests on both simulators,
+the top-level tests and the accuracy run) and `mutants`. `.ci/run` installs the
+Python packages of the accuracy flow and calls it. `make synth` synthesizes both
+builds. The simulator and synthesis commands are in `tools/`, whose README gives
+the tool versions.
+
+The specification is `doc/interface.rst`. The design is described in
+`doc/architecture.rst`, and the review findings with their tests are in
+`doc/design_review.rst`.
+
+## Measured results
+
+The figures below were measured on this tree by the make targets named beside
+them.
+
+| Figure | Barrel | End-cap | Target | Make target |
+|---|---|---|---|---|
+| Single 32-hit road latency | 386 cycles (4.83 us) | 644 cycles (8.05 us) | 416 / 672 cycles | `make tests` (test `latency`) |
+| Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
+| Scores within 2/256 of the float model, 20,000 roads | 99.990% | not run | 99% | `make accuracy` |
+| Decisions agreeing with the float model | 99.985% | not run | 99.5% | `make accuracy` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.053 ns | +0.306 ns | 0 ns | `make synth` |
+| Worst setup slack, netlist with wire loads by fan-out | -2.486 ns | -3.033 ns | 0 ns | `make synth` |
+| Cells, area | 293,784, 4.26 mm2 | 257,356, 3.85 mm2 | | `make synth` |
+| Kept TMR copy flops | 2,103 of 2,103 | 2,103 of 2,103 | all | `make synth` |
+| Top-level tests | 41 passed, 0 failed | included | | `make tests` |
+| Mutants killed (27) or proved equivalent (3) | 30 of 30 | | 30 of 30 | `make mutants` |
+
+## Known issues
+
+- The netlist timing view misses 80 MHz by up to 3.0 ns in the ingest
+  acceptance and close paths and by up to 2.9 ns in the cell update stage, while
+  the layout estimate meets it. Post-layout timing has not been run.
+- The upset campaign, the directed upsets per register class, the scrubber and
+  the parity checks on configuration registers are not built. The
+  `config_error` flag of the decision word is always zero.
+- Control state outside the sequencer, the committed state, the crossing
+  counter and the bank pointer is not yet held in `lul_tmr_reg`.
+- The end-cap build cannot outvote a permanent fault that the rotation does not
+  move (activation unit, final un-rotation multiplexer).
+- If the road builder stalls for about one orbit, the crossing counter laps the
+  closed pointer and the acceptance rules have no defined outcome.
+- Energy and idle power have not been measured.
+- Coverage and formal targets are not run.
