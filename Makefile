@@ -20,7 +20,7 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units tests accuracy mutants synth ci clean
+.PHONY: all lint elab test units tests tests-vl accuracy mutants synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -63,11 +63,18 @@ unit-%:
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-test: units tests accuracy
+test: units tests tests-vl accuracy
 
 tests:
 	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
-	  SIM_DEFINE_FLAG="$(SIM_DEFINE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" bash dv/tb/run_tests.sh
+	  SIM_DEFINE_FLAG="$(SIM_DEFINE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" SIM_LABEL=sim \
+	  bash dv/tb/run_tests.sh
+
+# the same list under Verilator, compiled once per build
+tests-vl:
+	BUILD=$(BUILD) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
+	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -Mdir @DIR@ -o tb" \
+	  SIM_RUN="@DIR@/tb +verilator+seed+@SEED@" bash dv/tb/run_tests.sh
 
 # -----------------------------------------------------------------------------
 # Synthesis of the whole design, both builds

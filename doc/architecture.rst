@@ -66,7 +66,7 @@ ORBIT - 1, so hits of the new orbit are closed without delay.
 The road builder has two event buffers. One is scanned while the candidates of
 the other are written out, so the aligner stalls only when both are busy. A scan
 takes 8 cycles with 4 layers of all 64 roads a cycle. The window test
-|16 straw - (16 base + slope x layer)| <= 16 half-width needs only adds and
+``|16 straw - (16 base + slope x layer)| <= 16 half-width`` needs only adds and
 compares. A road-table entry arrives whole from the register file and is written
 only between scans.
 

@@ -28,7 +28,7 @@ DR-02    A hit written in the cycle its crossing closed stayed at the    high   
          FIFO head, blocked its layer and joined an event an orbit                 closed or lie after the counter. An assertion checks that no
          later.                                                                    head holds a closed crossing.
 DR-03    Record parity was checked only at the sequencer, after an       high      SECDED on FIFO entries, corrected at the head. Parity on         ``unit-ingest`` (FIFO errors), ``unit-road``
-         upset crossing field had blocked a layer.                                 event hits and queue records, checked where each is read.        (event parity); queue-record upsets not yet
+         upset crossing field had blocked a layer.                                 event hits and queue records, checked where each is read.        (event parity); directed upsets not built
 DR-04    An aborted road never freed its queue entry, so 16 aborts       high      An entry is freed once when its road retires, scored or          ``dr04_param_double``
          filled the queue for good.                                                aborted. An assertion checks occupancy against accepted minus
                                                                                    retired.
@@ -39,10 +39,10 @@ DR-06    One event register held through scan and write-out made the     medium 
 DR-07    Road entries and fields changed byte by byte, and enable        medium    Multi-byte fields staged and committed whole, taken at an event  ``dr07_retune``
          acted on single hits.                                                     boundary. Enable acts on whole crossings. Window and orbit
                                                                                    length change only while disabled.
-DR-08    A parameter bank over 4,096 bits would have become a            high      Banks in flops, 9 rows of 7 words, a whole row a cycle. Host,    ``throughput``; the synthesis report is not
-         one-word-per-cycle macro, about 45,000 roads per second.                  check and scrubber use their own word multiplexer.               run yet
-DR-09    A five-cycle recurrence loop put both latencies at or over      high      Unit 7's h is forwarded into the lane registers as it enters     ``latency``; the synthesis run at 80 MHz is
-         their targets.                                                            the result buffer, and the next step issues speculatively.       not run yet
+DR-08    A parameter bank over 4,096 bits would have become a            high      Banks in flops, 9 rows of 7 words, a whole row a cycle. Host,    ``throughput``; ``make synth`` checks that the
+         one-word-per-cycle macro, about 45,000 roads per second.                  check and scrubber use their own word multiplexer.               queue is the only macro
+DR-09    A five-cycle recurrence loop put both latencies at or over      high      Unit 7's h is forwarded into the lane registers as it enters     ``latency``; ``make synth`` at 80 MHz (see the
+         their targets.                                                            the result buffer, and the next step issues speculatively.       README for the slack)
 DR-10    Some 25,000 flops clocked every cycle would cost 10 to 15 mW.   high      Register groups load on their enable. TMR registers load on      not run yet (power analysis on the routed
                                                                                    enable and a periodic refresh. Coarse clock gates on the         netlist)
                                                                                    engines and the road builder.
@@ -62,17 +62,19 @@ A second review of the plan found the cases of the following table.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
-SR-1     Synthesis merges the three flops of a TMR register and the      high      Keep attributes on TMR copies. The datapath copies and their     not run yet (count of kept flops in the
-         duplicated decoders, so one upset reaches every copy while                decoders are to be kept apart in synthesis and layout.           synthesized and routed netlists)
+SR-1     Synthesis merges the three flops of a TMR register and the      high      Keep attributes on TMR copies. Units are synthesized as their    ``make synth`` counts kept TMR copies and
+         duplicated decoders, so one upset reaches every copy while                own modules, which keeps the datapath copies apart.              flops merged across copies; the routed
+         every sign-off check passes.                                                                                                               netlist is not checked yet
          every sign-off check passes.
-SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  not built yet (third pass)
-         results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.
+SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  ``unit-engine`` (stuck lane in one copy of the
+         results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.                            behavioural datapath); no top-level stuck-lane
+                                                                                                                                                    test yet
 SR-3     One upset in the reset synchronizer resets and disables the     high      Three release chains and a majority gate.                        ``reset_sync_upset``
          whole block without a flag.
 SR-4     The host could overwrite a bank after its CRC check and         high      The bank pointer switches when the check passes. Writes go to    ``bank_overwrite_after_check``,
          before its first road, which then ran on unchecked weights.               the other bank and are refused while a road holds it.            ``unit-param``
-SR-5     An upset gate latch of a parameter word clocks in a foreign     medium    A hold multiplexer on every parameter word, no per-word clock    not run yet (latches in the upset campaign)
-         valid codeword that both copies accept.                                   gate.
+SR-5     An upset gate latch of a parameter word clocks in a foreign     medium    One coarse gate per bank and a hold multiplexer on every word,   not run yet (latches in the upset campaign,
+         valid codeword that both copies accept.                                   so an extra edge reloads each word's own value.                  which is not built)
 SR-6     A bunch reset away from the wrap leaves the aligner thousands   high      Flush the FIFOs, count the flushed hits and restart the closed   ``bunch_reset_out_of_phase``, ``unit-ingest``
          of crossings behind, with overflows and late roads.                       pointer at ORBIT - 1.
 =======  ==============================================================  ========  ===============================================================  ==============================================

@@ -355,54 +355,54 @@ Registers are bytes at 16-bit addresses. A write to a read-only or unmapped
 address is refused. Reads of unmapped addresses return zero. The map is given in
 the following table, with reset values in brackets.
 
-==================  ===============  ======  ==================================================================
-Address             Name             Access  Contents
-==================  ===============  ======  ==================================================================
-0x0000              ID               RO      0x4C
-0x0001              VERSION          RO      0x01
-0x0002              BUILD            RO      datapath copies
-0x0004              CONTROL          RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0)
-0x0005              STATUS           W1C     sticky bits, see below [0]
-0x0006              BANK             RO      [0] ACTIVE, [1] VALID, [2] CHECK, [3] HELD
-0x0007              ALARM_MASK       RW      a 1 masks the STATUS bit of the same position [0x00]
-0x0008              THRESHOLD        RW      decision threshold [0x80]
-0x0009              MIN_HITS         RW      1 to 32 [8]
-0x000A              MIN_HT           RW      0 to 32 [0]
-0x000B              WINDOW           RW      1 to 7 [1], refused while enabled
-0x000C              ORBIT_LO         RW      ORBIT[7:0], staged [0xEC]
-0x000D              ORBIT_HI         RW      ORBIT[11:8] in [3:0], commits ORBIT [0x0D], refused while enabled or if ORBIT < 16
-0x000E              CRC_LO           RW      expected CRC [7:0], staged [0x00]
-0x000F              CRC_HI           RW      expected CRC [15:8], commits the CRC [0x00]
-0x0010              SCRUB            RW      scrub interval in cycles [16]
-0x0100 + 2l         DROP_L           RO      hits of layer l dropped or discarded, l = 0..31
-0x0140              LATE             RO      hits dropped as late
-0x0142              ORDER            RO      hits dropped as out of order
-0x0144              OVERFLOW         RO      hits dropped on a full buffer
-0x0146              DISCARD          RO      buffered hits discarded at a close
-0x0148              FLUSH            RO      hits flushed by an out-of-phase bunch reset
-0x014A              FIFO_ECC         RO      buffered hits lost to an uncorrectable error
-0x0150              CANDIDATES       RO      candidates accepted into the pool
-0x0152              CAND_OVERFLOW    RO      candidates dropped on a full pool
-0x0154              EVENT_PARITY     RO      events discarded for a parity error
-0x0156              ROADS_DONE       RO      roads retired with a score
-0x0158              ROADS_ABORTED    RO      roads retired without a score
-0x015A              MISMATCH         RO      steps or heads whose first two results differed
-0x015C              PARAM_DOUBLE     RO      double-bit parameter errors on a read
-0x015E              PARAM_SINGLE     RO      corrected parameter errors on a read
-0x0160              INPUT_ERROR      RO      header or record parity errors
-0x0162              DECISIONS        RO      decision words taken at the port
-0x0164              CORRECTED_FIRST  RO      voted steps or heads that outvoted A1 or P1
-0x0166              CORRECTED_SECOND RO      voted steps or heads that outvoted B1 or P2
-0x0168              DOUBLE_FAULT     RO      third passes that could not be voted
-0x0400 + 4r + b     ROAD_r           RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
-0x0800 + a          PARAM            RW      byte a of the shadow bank, a = 0..463
-==================  ===============  ======  ==================================================================
+==================  ================  ======  ==================================================================
+Address             Name              Access  Contents
+==================  ================  ======  ==================================================================
+0x0000              ID                RO      0x4C
+0x0001              VERSION           RO      0x01
+0x0002              BUILD             RO      datapath copies
+0x0004              CONTROL           RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0)
+0x0005              STATUS            W1C     sticky bits, see below [0]
+0x0006              BANK              RO      [0] ACTIVE, [1] VALID, [2] CHECK, [3] HELD
+0x0007              ALARM_MASK        RW      a 1 masks the STATUS bit of the same position [0x00]
+0x0008              THRESHOLD         RW      decision threshold [0x80]
+0x0009              MIN_HITS          RW      1 to 32 [8]
+0x000A              MIN_HT            RW      0 to 32 [0]
+0x000B              WINDOW            RW      1 to 7 [1], refused while enabled
+0x000C              ORBIT_LO          RW      ORBIT[7:0], staged [0xEC]
+0x000D              ORBIT_HI          RW      ORBIT[11:8] in [3:0], commits ORBIT [0x0D], refused while enabled or if ORBIT < 16
+0x000E              CRC_LO            RW      expected CRC [7:0], staged [0x00]
+0x000F              CRC_HI            RW      expected CRC [15:8], commits the CRC [0x00]
+0x0010              SCRUB             RW      scrub interval in cycles [16]
+0x0100 + 2l         DROP_L            RO      hits of layer l dropped or discarded, l = 0..31
+0x0140              LATE              RO      hits dropped as late
+0x0142              ORDER             RO      hits dropped as out of order
+0x0144              OVERFLOW          RO      hits dropped on a full buffer
+0x0146              DISCARD           RO      buffered hits discarded at a close
+0x0148              FLUSH             RO      hits flushed by an out-of-phase bunch reset
+0x014A              FIFO_ECC          RO      buffered hits lost to an uncorrectable error
+0x0150              CANDIDATES        RO      candidates accepted into the pool
+0x0152              CAND_OVERFLOW     RO      candidates dropped on a full pool
+0x0154              EVENT_PARITY      RO      events discarded for a parity error
+0x0156              ROADS_DONE        RO      roads retired with a score
+0x0158              ROADS_ABORTED     RO      roads retired without a score
+0x015A              MISMATCH          RO      steps or heads whose first two results differed
+0x015C              PARAM_DOUBLE      RO      double-bit parameter errors on a read
+0x015E              PARAM_SINGLE      RO      corrected parameter errors on a read
+0x0160              INPUT_ERROR       RO      header or record parity errors
+0x0162              DECISIONS         RO      decision words taken at the port
+0x0164              CORRECTED_FIRST   RO      voted steps or heads that outvoted A1 or P1
+0x0166              CORRECTED_SECOND  RO      voted steps or heads that outvoted B1 or P2
+0x0168              DOUBLE_FAULT      RO      third passes that could not be voted
+0x0400 + 4r + b     ROAD_r            RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
+0x0800 + a          PARAM             RW      byte a of the shadow bank, a = 0..463
+==================  ================  ======  ==================================================================
 
 Multi-byte fields are staged and take effect whole when their last byte is
 written. Reads of a staged field return the committed value.
 
 Counters have 16 bits, with the low byte at the even address. They saturate at
-0xFFFF. Reading the low byte latches the high byte, which the next read of the odd
+0xFFFF. Reading the low               byte latches the high byte, which the next read of the odd
 address returns. CONTROL.CLEAR zeroes every counter, and a clear in the same cycle
 as an increment leaves zero.
 
