@@ -33,7 +33,6 @@ module lul_mac_array
   localparam int unsigned BiasByte = Lanes;  // gate biases follow the 48 weights
   localparam int unsigned HeadBiasByte = Units;  // head bias follows the 8 head weights
   localparam int unsigned BiasShift = ActFrac;
-  localparam int unsigned GateBits = $clog2(Gates);
 
   typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ActWidth-1:0] activation_t;
@@ -44,6 +43,10 @@ module lul_mac_array
   function automatic int unsigned lane_product(int unsigned lane, int unsigned rotation);
     int unsigned index = lane + rotation;
     return (index >= Lanes) ? index - Lanes : index;
+  endfunction
+
+  function automatic int unsigned next_input(int unsigned k);
+    return (k + 1 == Inputs) ? 0 : k + 1;
   endfunction
 
   function automatic weight_t row_byte(int unsigned index);
@@ -58,13 +61,15 @@ module lul_mac_array
   assign fetch_o.bank  = issue_i.tag.bank;
   assign fetch_o.row   = issue_i.tag.head ? RowWidth'(HeadRow) : RowWidth'(issue_i.tag.unit);
 
-  weight_t     product_weight   [ Lanes];
-  weight_t     gate_bias        [ Gates];
-  lul_h_vec_t  h_selected;
-  activation_t input_activation [Inputs];
-  weight_t     lane_weight_d    [ Lanes];
-  activation_t lane_activation_d[ Lanes];
-  weight_t     group_bias_d     [ Gates];
+  weight_t                 product_weight  [ Lanes];
+  weight_t                 gate_bias       [ Gates];
+  logic        [Slots-1:0] slot_onehot;
+  logic                    from_latest;
+  lul_h_vec_t              h_selected;
+  activation_t             input_activation[Inputs];
+  weight_t                 lane_weight_d   [ Lanes];
+  weight_t                 group_bias_d    [ Gates];
+  logic        [Gates-1:0] lane_shift_d;
 
   // weights and biases in product order
   always_comb begin
@@ -84,10 +89,20 @@ module lul_mac_array
     end
   end
 
-  // activations by input
+  // Unit 7 of h_latest_i arrives late from the activation stage, so the h source is an
+  // AND-OR with selects decoded from the tag and the activations are stored unrotated.
   always_comb begin
-    h_selected = (issue_i.tag.h_src == HSrcLatest) ? h_latest_i[issue_i.tag.slot]
-                                                   : h_committed_i[issue_i.tag.slot];
+    from_latest = (issue_i.tag.h_src == HSrcLatest);
+    for (int unsigned s = 0; s < Slots; s++) begin
+      slot_onehot[s] = (issue_i.tag.slot == 1'(s));
+    end
+
+    h_selected = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      h_selected |= h_latest_i[s] & {$bits(lul_h_vec_t) {from_latest && slot_onehot[s]}};
+      h_selected |= h_committed_i[s] & {$bits(lul_h_vec_t) {!from_latest && slot_onehot[s]}};
+    end
+
     for (int unsigned k = 0; k < InputsX; k++) begin
       input_activation[k] = x_i[k];
     end
@@ -96,16 +111,12 @@ module lul_mac_array
     end
   end
 
-  // rotate onto lanes
+  // rotate weights onto lanes
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      lane_weight_d[l]     = product_weight[l];
-      lane_activation_d[l] = input_activation[l>>GateBits];
+      lane_weight_d[l] = product_weight[l];
       for (int unsigned r = 1; r < Rotations; r++) begin
-        if (issue_i.tag.rotation == 2'(r)) begin
-          lane_weight_d[l]     = product_weight[lane_product(l, r)];
-          lane_activation_d[l] = input_activation[lane_product(l, r)>>GateBits];
-        end
+        if (issue_i.tag.rotation == 2'(r)) lane_weight_d[l] = product_weight[lane_product(l, r)];
       end
     end
 
@@ -116,19 +127,26 @@ module lul_mac_array
         if (issue_i.tag.rotation == 2'(r)) group_bias_d[m] = gate_bias[(m+r)&(Gates-1)];
       end
     end
+
+    // Lane 4k+m takes input k + 1 once m + r passes the last gate.
+    for (int unsigned m = 0; m < Gates; m++) begin
+      lane_shift_d[m] = (32'(m) + 32'(issue_i.tag.rotation)) >= Gates;
+    end
   end
 
   // ==========================================================================
   // I stage: lane multipliers
   // ==========================================================================
 
-  logic        mul_valid_q;
-  lul_tag_t    mul_tag_q;
-  logic        mul_param_error_q;
-  weight_t     lane_weight_q     [Lanes];
-  activation_t lane_activation_q [Lanes];
-  weight_t     mul_bias_q        [Gates];
-  product_t    product_d         [Lanes];
+  logic                    mul_valid_q;
+  lul_tag_t                mul_tag_q;
+  logic                    mul_param_error_q;
+  weight_t                 lane_weight_q     [ Lanes];
+  logic        [Gates-1:0] lane_shift_q;
+  activation_t             input_activation_q[Inputs];
+  weight_t                 mul_bias_q        [ Gates];
+  activation_t             lane_activation   [ Lanes];
+  product_t                product_d         [ Lanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) mul_valid_q <= 1'b0;
@@ -140,18 +158,29 @@ module lul_mac_array
       mul_tag_q         <= issue_i.tag;
       mul_param_error_q <= fetch_i.error;
       lane_weight_q     <= lane_weight_d;
+      lane_shift_q      <= lane_shift_d;
       mul_bias_q        <= group_bias_d;
     end
   end
 
   // Activations stay for the whole step, only its first cycle loads them.
   always_ff @(posedge clk_i) begin
-    if (issue_i.valid && issue_i.tag.step_first) lane_activation_q <= lane_activation_d;
+    if (issue_i.valid && issue_i.tag.step_first) input_activation_q <= input_activation;
+  end
+
+  // rotate activations onto lanes
+  always_comb begin
+    for (int unsigned k = 0; k < Inputs; k++) begin
+      for (int unsigned m = 0; m < Gates; m++) begin
+        lane_activation[Gates*k+m] = lane_shift_q[m] ? input_activation_q[next_input(k)] :
+            input_activation_q[k];
+      end
+    end
   end
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      product_d[l] = lane_weight_q[l] * lane_activation_q[l];
+      product_d[l] = lane_weight_q[l] * lane_activation[l];
     end
   end
 
