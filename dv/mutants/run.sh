@@ -11,14 +11,20 @@ out=${BUILD:-build}/mutants
 mkdir -p "$out"
 
 run_one() {
-  local id=$1 file=$2 line=$3 test=$4 new=$5
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local copy="$out/$id"
   rm -rf "$copy"; mkdir -p "$copy"
   git -C "$root" archive HEAD | tar -C "$copy" -xf -
-  python3 - "$copy/$file" "$line" "$new" <<'PY' || { echo "$id NOT_APPLIED"; return; }
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo "$id LINE_GONE"; return; }
 import sys
-path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
+# the line is found by its text when edits above it moved it
+if lines[number - 1].strip() != old:
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
 indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
@@ -53,13 +59,13 @@ export out root
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind test old new; do
   [ -n "$id" ] || continue
   name=$(basename "$file" .sv)
-  case "$units" in *" $name "*) printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$new";; esac
+  case "$units" in *" $name "*) printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$old" "$new";; esac
 done > "$out/selected.tsv"
 
 total=$(wc -l < "$out/selected.tsv")
-results=$(while IFS=$'\t' read -r id file line test new; do
-  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$new"
-done < "$out/selected.tsv" | xargs -0 -n 5 -P "${JOBS:-4}" bash -c 'run_one "$@"' _)
+results=$(while IFS=$'\t' read -r id file line test old new; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done < "$out/selected.tsv" | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _)
 echo "$results" | sort
 killed=$(echo "$results" | grep -cE ' (KILLED|EQUIVALENT)$' || true)
 echo "$killed passed, $((total - killed)) failed"
