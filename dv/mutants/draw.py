@@ -80,7 +80,8 @@ def main():
 
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else []
-    number = sum(1 for row in rows if row and not row.startswith("#"))
+    number = max((int(row.split("\t")[0][1:]) for row in rows if row and not row.startswith("#")),
+                 default=0)
     header = "# id\tfile\tline\tkind\ttest\told\tnew"
     out = rows if rows else [
         "# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.",
