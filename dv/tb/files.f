@@ -1,0 +1,6 @@
+-f rtl/lul.f
+-f dv/model/files.f
+dv/tb/lul_tb_if.sv
+dv/tb/lul_tb_pkg.sv
+dv/tb/lul_tb_tests_pkg.sv
+dv/tb/tb_top.sv
