@@ -171,7 +171,7 @@ its end. The counter then reads 0 for two cycles and 1 from the third. Reset
 of the block has the same effect. The reset is in phase
 when the counter was at ORBIT - 1 in that cycle. An out-of-phase reset flushes
 every elastic buffer, counts each flushed hit in FLUSH and DROP_L, sets the loss
-flag and sets the closed pointer to ORBIT - 1. Hits taken in the cycle of the
+flag when a hit was flushed, and sets the closed pointer to ORBIT - 1. Hits taken in the cycle of the
 reset are flushed with the others. A committed change of ORBIT has the same effect
 without counting and without the loss flag. After reset the counter is 0 and the closed pointer
 is ORBIT - 1.

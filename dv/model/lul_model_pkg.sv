@@ -315,15 +315,14 @@ package lul_model_pkg;
     endfunction
 
     // Restart the counter as a bunch reset would, because the old value can
-    // lie outside the new orbit. The flushed hits are not counted, and the
-    // loss flag is reported by the next cycle.
+    // lie outside the new orbit. The flushed hits are neither counted nor
+    // reported as a loss.
     function void set_orbit(int orbit);
       this.orbit = orbit;
       foreach (buffer[l]) buffer[l].delete();
       counter      = 0;
       second       = 1'b0;
       closed       = orbit - 1;
-      loss_pending = 1'b1;
     endfunction
 
     function void clear_counts();
@@ -412,7 +411,7 @@ package lul_model_pkg;
             buffer[l].delete();
           end
           closed = orbit - 1;
-          loss   = 1'b1;
+          if (drop_flush != 0) loss = 1'b1;
         end
         counter = 0;
         second  = 1'b0;
