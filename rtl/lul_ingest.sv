@@ -113,15 +113,12 @@ module lul_ingest #(
   // stands for P = L - 1 whatever the orbit length.
   crossing_t open_q;
   crossing_t open_d;
-  crossing_t wrap;
-  crossing_t span;
+  logic      counter_low;
   logic      lapped;
   logic      close;
 
-  assign open_d = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
-  assign wrap   = orbit - open_q;
-  assign span   = (counter_q < open_q) ? counter_q + wrap : counter_q - open_q;
-  assign lapped = (span == orbit_last);
+  assign open_d      = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
+  assign counter_low = (counter_q < open_q);
 
   lul_tmr_reg #(
       .T         (crossing_t),
@@ -136,6 +133,44 @@ module lul_ingest #(
   );
 
   // ==========================================================================
+  // Span
+  // ==========================================================================
+
+  // The distance from N to the counter is kept as a register that follows
+  // both moves, so the close does not wait for a subtraction modulo L. An
+  // in-phase bunch reset moves the counter from L - 1 to 0, which is a step
+  // like any other.
+  crossing_t span_q;
+  crossing_t span_d;
+  logic      advance;
+
+  assign advance = (counter_zero || phase_q) && !flush;
+  assign lapped  = (span_q == orbit_last);
+
+  always_comb begin
+    span_d = span_q;
+    if (flush) begin
+      span_d = '0;
+    end else if (advance && !close) begin
+      span_d = lapped ? '0 : span_q + 1'b1;
+    end else if (close && !advance) begin
+      span_d = span_q - 1'b1;
+    end
+  end
+
+  lul_tmr_reg #(
+      .T         (crossing_t),
+      .ResetValue(crossing_t'(0))
+  ) u_span (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (flush || (advance != close)),
+      .refresh_i(refresh_i),
+      .d_i      (span_d),
+      .q_o      (span_q)
+  );
+
+  // ==========================================================================
   // Layers
   // ==========================================================================
 
@@ -147,27 +182,29 @@ module lul_ingest #(
     lul_ingest_layer #(
         .Depth(Cfg.elastic_depth)
     ) u_layer (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .valid_i    (layer_valid_i[l]),
-        .hit_i      (layer_hit_i[l]),
-        .orbit_i    (orbit),
-        .open_i     (open_q),
-        .wrap_i     (wrap),
-        .span_i     (span),
-        .lapped_i   (lapped),
-        .close_i    (close),
-        .flush_i    (flush),
-        .match_o    (match[l]),
-        .hit_o      (hits[l]),
-        .draining_o (draining[l]),
-        .late_o     (events_o.late[l]),
-        .order_o    (events_o.order[l]),
-        .overflow_o (events_o.overflow[l]),
-        .discard_o  (events_o.discard[l]),
-        .flush_o    (events_o.flush[l]),
-        .ecc_error_o(events_o.ecc_error[l]),
-        .corrected_o(events_o.corrected[l])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (layer_valid_i[l]),
+        .hit_i        (layer_hit_i[l]),
+        .orbit_i      (orbit),
+        .open_i       (open_q),
+        .open_next_i  (open_d),
+        .open_move_i  (flush || close),
+        .counter_i    (counter_q),
+        .counter_low_i(counter_low),
+        .lapped_i     (lapped),
+        .close_i      (close),
+        .flush_i      (flush),
+        .match_o      (match[l]),
+        .hit_o        (hits[l]),
+        .draining_o   (draining[l]),
+        .late_o       (events_o.late[l]),
+        .order_o      (events_o.order[l]),
+        .overflow_o   (events_o.overflow[l]),
+        .discard_o    (events_o.discard[l]),
+        .flush_o      (events_o.flush[l]),
+        .ecc_error_o  (events_o.ecc_error[l]),
+        .corrected_o  (events_o.corrected[l])
     );
   end
 
@@ -181,10 +218,25 @@ module lul_ingest #(
   logic             due;
   logic             drop_event;
 
+  // Matches are summed as a balanced tree of pairs, eight layers at the
+  // leaves, to keep the count off a ripple chain.
+  localparam int unsigned Groups = Layers / 8;
+
+  logic [  Groups-1:0][3:0] group_count;
+  logic [Groups/2-1:0][4:0] pair_count;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    assign group_count[g] = 4'($countones(match[8*g+:8]));
+  end
+
+  for (genvar g = 0; g < Groups / 2; g++) begin : g_pair
+    assign pair_count[g] = 5'(group_count[2*g]) + 5'(group_count[2*g+1]);
+  end
+
   always_comb begin
     hit_count = '0;
-    for (int l = 0; l < Layers; l++) begin
-      hit_count = hit_count + hit_count_t'(match[l]);
+    for (int g = 0; g < Groups / 2; g++) begin
+      hit_count = hit_count + hit_count_t'(pair_count[g]);
     end
   end
 
@@ -192,7 +244,7 @@ module lul_ingest #(
   // closes before the counter has passed it.
   assign window = (config_i.window == '0) ? 3'd1 : config_i.window;
   assign min_hits = (config_i.min_hits == '0) ? hit_count_t'(1) : config_i.min_hits;
-  assign due = (span >= crossing_t'(window));
+  assign due = (span_q >= crossing_t'(window));
   assign drop_event = !config_i.enable || (hit_count < min_hits);
 
   // A close waits while any FIFO still drains a flush, because the drained
@@ -238,6 +290,14 @@ module lul_ingest #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o && !flush |=> !event_valid_o || (event_o.crossing != offered_q))
   else $error("lul_ingest: crossing offered twice");
+
+  crossing_t span_check;
+
+  assign span_check = counter_low ? counter_q + (orbit - open_q) : counter_q - open_q;
+
+  a_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_q == span_check)
+  else $error("lul_ingest: span register disagrees with the counter and N");
 
   a_orbit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
