@@ -3,7 +3,7 @@
 # =============================================================================
 
 # event-driven simulator, four-state, exits 1 on $error or a failed assertion
-SIM            := poppy sim
+SIM            := poppy sim --timescale 1ns/1ps
 SIM_TOP        := --top
 SIM_SEED       := --seed
 SIM_DEFINE     := -D
