@@ -73,7 +73,7 @@ tests:
 # the same list under Verilator, compiled once per build
 tests-vl:
 	BUILD=$(BUILD) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
-	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -Mdir @DIR@ -o tb" \
+	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) --timescale 1ns/1ps --top-module tb_top -Mdir @DIR@ -o tb" \
 	  SIM_RUN="@DIR@/tb +verilator+seed+@SEED@" bash dv/tb/run_tests.sh
 
 # -----------------------------------------------------------------------------
