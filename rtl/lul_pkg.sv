@@ -99,6 +99,28 @@ package lul_pkg;
 
   localparam int unsigned HitCodeBits   = 39;  // SECDED (39,32)
 
+  // Hsiao check-bit rows, printed by rtl/prim/lul_secded_gen.py
+  localparam logic [7:0][63:0] SecdedRows64 = {
+    64'hdaa29295152494a4,
+    64'hd6950b22a292a494,
+    64'hb654644c54945292,
+    64'hb52954928a499252,
+    64'had4a8a315252494a,
+    64'h6d923146292a4a49,
+    64'h6b25494945492529,
+    64'h5b48a4a8a8a52925
+  };
+
+  localparam logic [6:0][31:0] SecdedRows32 = {
+    32'h3254ca54,
+    32'h49932952,
+    32'ha62ca54a,
+    32'h995294aa,
+    32'h64ca5329,
+    32'h53294ca5,
+    32'h8ca53295
+  };
+
   // ==========================================================================
   // Port and record formats
   // ==========================================================================

@@ -2,8 +2,8 @@
 # ============================================================================
 # lul_secded_gen.py : Hsiao check-bit table for the SECDED codec
 # ============================================================================
-"""Print the check-bit row masks of the Hsiao codes used by lul_secded_enc and
-lul_secded_dec. Columns of weight 3 are taken first, then weight 5, and each
+"""Print the check-bit row masks of the Hsiao codes that lul_pkg holds for
+lul_secded_enc and lul_secded_dec. Columns of weight 3 are taken first, then weight 5, and each
 next column is the one that keeps the row weights most even."""
 
 import itertools
