@@ -47,8 +47,12 @@ units. ``lul_barrel`` and ``lul_endcap`` are thin wrappers that fix it.
 ----------
 
 Each layer has an elastic FIFO of 8 entries of 39 bits, a hit with its (39,32)
-SECDED code. The head is decoded every cycle, so the aligner and the acceptance
-logic see corrected crossings. The crossing counter, its phase bit and the closed
+SECDED code. The oldest hit is held decoded and corrected in a register beside
+the FIFO, and its match against the next crossing to close is registered too, so
+neither the decode nor the 8:1 read multiplexer lies on the close path. While that
+hit waits alone, the register is reloaded from its coded word every cycle, so an
+upset of the register lasts one cycle. Once a second hit has arrived, the
+register is a plain copy without check bits. The crossing counter, its phase bit and the closed
 pointer are held in ``lul_tmr_reg``.
 
 Acceptance compares distances modulo the orbit length. A distance is one
@@ -106,7 +110,9 @@ t+4      activation            hidden output, written to the result buffer
 t+5      compare               full compare of both buffers and commit
 =======  ====================  =============================================================
 
-The lane activations load only in the first cycle of a step. Unit 7's h is passed
+The lane inputs (x0 to x3 and h0 to h7) load unrotated into 12 registers in the
+first cycle of a step, and the rotation is applied at the multiplier inputs, so
+the forwarding path carries no rotation multiplexer. Unit 7's h is passed
 from the activation stage into the lane registers in the cycle in which it is
 written to the result buffer, so the recurrence loop is four cycles from the issue
 of unit 7 to the issue of unit 0 of the same road's next step. The next step

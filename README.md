@@ -51,9 +51,10 @@ make ci
 
 It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
 lint with latches refused, both builds), `test` (unit tests on both simulators,
-the top-level tests and the accuracy run) and `mutants`. `.ci/run` installs the
+the top-level tests on the event-driven simulator and on Verilator, and the
+accuracy run) and `mutants`. `.ci/run` installs the
 Python packages of the accuracy flow and calls it. `make synth` synthesizes both
-builds. The simulator and synthesis commands are in `tools/`, whose README gives
+builds and needs `PDK_ROOT` to point at the PDK. The simulator and synthesis commands are in `tools/`, whose README gives
 the tool versions.
 
 The specification is `doc/interface.rst`. The design is described in
@@ -71,18 +72,25 @@ them.
 | Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
 | Scores within 2/256 of the float model, 20,000 roads | 99.990% | not run | 99% | `make accuracy` |
 | Decisions agreeing with the float model | 99.985% | not run | 99.5% | `make accuracy` |
-| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.053 ns | +0.306 ns | 0 ns | `make synth` |
-| Worst setup slack, netlist with wire loads by fan-out | -2.486 ns | -3.033 ns | 0 ns | `make synth` |
-| Cells, area | 293,784, 4.26 mm2 | 257,356, 3.85 mm2 | | `make synth` |
-| Kept TMR copy flops | 2,103 of 2,103 | 2,103 of 2,103 | all | `make synth` |
-| Top-level tests | 41 passed, 0 failed | included | | `make tests` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.066 ns | +0.060 ns | 0 ns | `make synth` |
+| Worst setup slack, netlist with wire loads by fan-out | -2.257 ns | -2.538 ns | 0 ns | `make synth` |
+| Failing endpoints in that netlist view | 2,595 of 48,511 | 2,839 of 46,627 | 0 | `make synth` |
+| Cells, flops, area | 291,758, 33,770, 4.29 mm2 | 255,295, 31,911, 3.86 mm2 | | `make synth` |
+| RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
+| Kept TMR copy flops, flops merged across copies | 2,139 of 2,139, 0 | 2,139 of 2,139 | all, 0 | `make synth` |
+| Top-level tests, both builds | 41 passed, 0 failed | | | `make tests`, `make tests-vl` |
 | Mutants killed (27) or proved equivalent (3) | 30 of 30 | | 30 of 30 | `make mutants` |
 
 ## Known issues
 
-- The netlist timing view misses 80 MHz by up to 3.0 ns in the ingest
-  acceptance and close paths and by up to 2.9 ns in the cell update stage, while
-  the layout estimate meets it. Post-layout timing has not been run.
+- The netlist timing view (ideal clocks, wire loads by fan-out, no repair)
+  misses 80 MHz by 2.26 ns (barrel) and 2.54 ns (end-cap) in the cell-update
+  stage of the activation unit, and by up to 1.8 ns in the ingest input path,
+  the road builder, the sequencer and the fault manager. Synthesis's layout
+  estimate meets the clock in both builds. Post-layout timing has not been run.
+- The registered FIFO head of the ingest is a plain copy without check bits.
+  An upset there is not corrected, and a head that waits alone is reloaded from
+  its SECDED word every cycle.
 - The upset campaign, the directed upsets per register class, the scrubber and
   the parity checks on configuration registers are not built. The
   `config_error` flag of the decision word is always zero.
