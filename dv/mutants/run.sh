@@ -20,7 +20,7 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 # the line is found by its text when edits above it moved it
-if lines[number - 1].strip() != old:
+if number > len(lines) or lines[number - 1].strip() != old:
     found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
     if len(found) != 1:
         sys.exit(1)
