@@ -394,32 +394,32 @@ module lul_top
   // ==========================================================================
 
   always_comb begin
-    status               = '0;
-    status.ingest        = ingest_events;
-    status.event_parity  = event_parity;
-    status.road_parity   = road_parity;
-    status.cand_accepted = cand_accepted;
-    status.cand_overflow = cand_overflow;
-    status.road_done     = retire.valid & retire_ready & ~retire.uncorrectable
-                         & ~retire.param_error & ~retire.input_error;
-    status.road_aborted  = retire.valid & retire_ready
-                         & (retire.uncorrectable | retire.param_error | retire.input_error);
-    status.mismatch      = mismatch;
+    status                  = '0;
+    status.ingest           = ingest_events;
+    status.event_parity     = event_parity;
+    status.road_parity      = road_parity;
+    status.cand_accepted    = cand_accepted;
+    status.cand_overflow    = cand_overflow;
+    status.road_done        = retire.valid & retire_ready & ~retire.uncorrectable
+                              & ~retire.param_error & ~retire.input_error;
+    status.road_aborted     = retire.valid & retire_ready
+                              & (retire.uncorrectable | retire.param_error | retire.input_error);
+    status.mismatch         = mismatch;
     status.corrected_first  = corrected_first;
     status.corrected_second = corrected_second;
-    status.double_fault  = double_fault;
-    status.uncorrectable = retire.valid & retire_ready & retire.uncorrectable;
-    status.param_double  = fetch_double;
-    status.param_single  = fetch_single;
-    status.input_error   = input_error;
-    status.decision_sent = decision_sent;
-    status.reload_done   = reload_done;
-    status.reload_failed = reload_failed;
-    status.write_refused = write_refused;
-    status.bank_active   = bank_active;
-    status.bank_valid    = bank_valid;
-    status.checking      = checking;
-    status.shadow_held   = shadow_held;
+    status.double_fault     = double_fault;
+    status.uncorrectable    = retire.valid & retire_ready & retire.uncorrectable;
+    status.param_double     = fetch_double;
+    status.param_single     = fetch_single;
+    status.input_error      = input_error;
+    status.decision_sent    = decision_sent;
+    status.reload_done      = reload_done;
+    status.reload_failed    = reload_failed;
+    status.write_refused    = write_refused;
+    status.bank_active      = bank_active;
+    status.bank_valid       = bank_valid;
+    status.checking         = checking;
+    status.shadow_held      = shadow_held;
   end
 
   // ==========================================================================
