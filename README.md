@@ -94,6 +94,10 @@ them.
 - The upset campaign, the directed upsets per register class, the scrubber and
   the parity checks on configuration registers are not built. The
   `config_error` flag of the decision word is always zero.
+- No layout has been run, so the routed netlist is not checked for kept TMR
+  copies and separate datapath copies, and no upset is repeated on it.
+- A permanently stuck lane is tested only in the engine unit test, with a
+  behavioural datapath. No top-level test forces a lane of the real MAC array.
 - Control state outside the sequencer, the committed state, the crossing
   counter and the bank pointer is not yet held in `lul_tmr_reg`.
 - The end-cap build cannot outvote a permanent fault that the rotation does not
