@@ -211,6 +211,27 @@ ENABLE is sampled at each close, so enabling and disabling act on whole crossing
 Every dropped or discarded hit sets the loss flag and is counted in its layer's
 DROP_L and in the counter of its reason.
 
+4.4 Lapped crossings
+--------------------
+
+The closed pointer may fall behind while the road builder cannot take events. It
+never falls a whole orbit behind. Crossing N = P + 1 is closed without an event in
+any cycle in which d(N, counter) is ORBIT - 8 or more and N does not close
+normally. Every layer whose oldest hit holds N, or lies outside (N, counter], has
+that hit discarded and counted in DISCARD and DROP_L, and the loss flag is set when
+a hit was discarded. Each crossing closed this way counts LAPPED. One crossing
+closes per cycle, so the pointer catches up at one crossing per cycle until the
+road builder takes events again. The acceptance rules of section 4.2 hold
+throughout with the pointer P so kept.
+
+4.5 Buffer errors
+-----------------
+
+Every buffered hit, the hit waiting at the head of its buffer included, carries
+SECDED check bits. A single-bit error is corrected where the hit is read and counted
+in FIFO_CORRECTED. A hit with a double-bit error is discarded, counted in FIFO_ECC
+and DROP_L, and sets the loss flag.
+
 5. Roads and candidates
 =======================
 
@@ -226,6 +247,10 @@ candidates of an event are taken in ascending road index. A hit can match severa
 roads, and each such road is an independent candidate. MIN_HITS and MIN_HT are
 sampled when an event's scan starts, and a road-table entry written while a scan
 runs takes effect from the next event.
+
+Every road-table entry carries a parity bit. An entry whose parity fails is never
+matched, raises the configuration error of section 7 within two cycles and keeps
+it until the entry is written again.
 
 The candidate pool holds 16 roads from acceptance until their decision words are
 queued. A candidate that finds the pool full is dropped, counted in CAND_OVERFLOW
@@ -288,6 +313,15 @@ is read and counted in PARAM_SINGLE. A double-bit error in a word read for a roa
 aborts the road, which gives a word with param_error set, score and decision zero,
 and counts PARAM_DOUBLE.
 
+A scrubber reads one word every SCRUB cycles, walking words 0 to 57 of bank 0 and
+then of bank 1, both banks at all times. SCRUB = 0 stops it. A word with a
+single-bit error is written back corrected and counted in SCRUB_CORRECTED. A word
+with a double-bit error is left as it is, counted in SCRUB_DOUBLE and sets
+STATUS.PARAM_DOUBLE. The scrubber never delays a road or a host access. When the
+host writes a byte of a word after the scrubber read that word and before its
+write-back, the write-back is dropped and the host's byte is kept. A scrubber
+write-back is never refused, because it leaves the value of the word as it was.
+
 7. Fault flags
 ==============
 
@@ -304,6 +338,14 @@ continues and its word has corrected set. The outvoted input is counted in
 CORRECTED_FIRST or CORRECTED_SECOND. Otherwise the step is a double fault. It is
 never voted and is counted in DOUBLE_FAULT, and the road is aborted with
 uncorrectable set and score and decision zero. The head follows the same rules.
+
+The configuration error is raised while a road-table entry or one of the
+configuration registers ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB
+fails its parity check, and it ends when every failing register has been written
+again. A staged field is written again when its last byte commits it. Every word
+queued while the error is raised has config_error set. Each rise of the error
+counts CONFIG_PARITY and sets STATUS.CONFIG_ERROR. CONTROL.ENABLE and THRESHOLD are
+held in three copies and voted, so one upset of them is masked and raises nothing.
 
 A road whose candidate header or a record fails its parity check is aborted with
 input_error set. A double-bit parameter error aborts the road at once, without a
@@ -352,7 +394,8 @@ byte.
 -------------
 
 Registers are bytes at 16-bit addresses. A write to a read-only or unmapped
-address is refused. Reads of unmapped addresses return zero. The map is given in
+address is refused, and so is a write of a value outside the range given in the
+table. Reads of unmapped addresses return zero. The map is given in
 the following table, with reset values in brackets.
 
 ==================  ================  ======  ==================================================================
@@ -373,7 +416,7 @@ Address             Name              Access  Contents
 0x000D              ORBIT_HI          RW      ORBIT[11:8] in [3:0], commits ORBIT [0x0D], refused while enabled or if ORBIT < 16
 0x000E              CRC_LO            RW      expected CRC [7:0], staged [0x00]
 0x000F              CRC_HI            RW      expected CRC [15:8], commits the CRC [0x00]
-0x0010              SCRUB             RW      scrub interval in cycles [16]
+0x0010              SCRUB             RW      scrub interval in cycles, 0 stops the scrubber [16]
 0x0100 + 2l         DROP_L            RO      hits of layer l dropped or discarded, l = 0..31
 0x0140              LATE              RO      hits dropped as late
 0x0142              ORDER             RO      hits dropped as out of order
@@ -381,6 +424,8 @@ Address             Name              Access  Contents
 0x0146              DISCARD           RO      buffered hits discarded at a close
 0x0148              FLUSH             RO      hits flushed by an out-of-phase bunch reset
 0x014A              FIFO_ECC          RO      buffered hits lost to an uncorrectable error
+0x014C              FIFO_CORRECTED    RO      buffered hits with a corrected single-bit error
+0x014E              LAPPED            RO      crossings closed without an event (section 4.4)
 0x0150              CANDIDATES        RO      candidates accepted into the pool
 0x0152              CAND_OVERFLOW     RO      candidates dropped on a full pool
 0x0154              EVENT_PARITY      RO      events discarded for a parity error
@@ -394,6 +439,9 @@ Address             Name              Access  Contents
 0x0164              CORRECTED_FIRST   RO      voted steps or heads that outvoted A1 or P1
 0x0166              CORRECTED_SECOND  RO      voted steps or heads that outvoted B1 or P2
 0x0168              DOUBLE_FAULT      RO      third passes that could not be voted
+0x016A              SCRUB_CORRECTED   RO      parameter words corrected by the scrubber
+0x016C              SCRUB_DOUBLE      RO      double-bit errors found by the scrubber
+0x016E              CONFIG_PARITY     RO      rises of the configuration error
 0x0400 + 4r + b     ROAD_r            RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
 0x0800 + a          PARAM             RW      byte a of the shadow bank, a = 0..463
 ==================  ================  ======  ==================================================================
@@ -402,7 +450,7 @@ Multi-byte fields are staged and take effect whole when their last byte is
 written. Reads of a staged field return the committed value.
 
 Counters have 16 bits, with the low byte at the even address. They saturate at
-0xFFFF. Reading the low               byte latches the high byte, which the next read of the odd
+0xFFFF. Reading the low byte latches the high byte, which the next read of the odd
 address returns. CONTROL.CLEAR zeroes every counter, and a clear in the same cycle
 as an increment leaves zero.
 
@@ -414,10 +462,10 @@ Bit    Name                Set by
 =====  ==================  ==========================================================
 0      RELOAD_FAILED       a reload that failed or was refused
 1      WRITE_REFUSED       a refused write to the shadow bank
-2      PARAM_DOUBLE        a double-bit parameter error on a read
+2      PARAM_DOUBLE        a double-bit parameter error on a read or by the scrubber
 3      UNCORRECTABLE       a road retired with the uncorrectable flag
 4      INPUT_ERROR         a header or record parity error
-5      CONFIG_ERROR        a road-table or configuration parity error
+5      CONFIG_ERROR        a rise of the configuration error (section 7)
 6      CAND_OVERFLOW       a candidate dropped on a full pool
 7      HIT_DROPPED         any hit dropped or discarded
 =====  ==================  ==========================================================
@@ -466,4 +514,8 @@ The outcome of requests that meet on one resource is fixed as follows.
   while the other road goes on. Words of two roads that finish together leave in
   either order.
 - A counter clear in the same cycle as an increment leaves zero.
+- A host write to a parameter word after the scrubber read it and before its
+  write-back keeps the host's byte, and the write-back is dropped.
+- A crossing that reaches the lap distance of section 4.4 in the cycle the road
+  builder takes an event closes normally.
 - A loss that occurs in the cycle a word is queued is reported by the next word.

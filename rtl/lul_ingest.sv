@@ -253,6 +253,7 @@ module lul_ingest #(
 
   assign event_valid_o = close && !drop_event;
   assign event_o = '{crossing: open_q, mask: match, hits: hits};
+  assign events_o.lapped = 1'b0;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
                            events_o.flush, events_o.ecc_error};

@@ -389,6 +389,7 @@ package lul_pkg;
     logic [Layers-1:0] flush;      // flushed by an out-of-phase bunch reset
     logic [Layers-1:0] ecc_error;  // uncorrectable FIFO entry
     logic [Layers-1:0] corrected;  // corrected FIFO entry
+    logic              lapped;     // crossing closed without an event
   } lul_ingest_events_t;
 
   // status pulses and levels gathered for the register file
@@ -396,6 +397,7 @@ package lul_pkg;
     lul_ingest_events_t ingest;
     logic               event_parity;     // event discarded for a record parity error
     logic               road_parity;      // road-table entry with a parity error read
+    logic               road_error;       // a road-table entry fails its parity, level
     logic               cand_accepted;    // candidate written into the pool
     logic               cand_overflow;    // candidate dropped, pool full
     logic               road_done;        // road retired with a score
@@ -407,6 +409,8 @@ package lul_pkg;
     logic               uncorrectable;    // road retired with the uncorrectable flag
     logic               param_double;     // double-bit weight error on a fetch
     logic               param_single;     // corrected weight error on a fetch
+    logic               scrub_corrected;  // scrubber wrote back a corrected word
+    logic               scrub_double;     // scrubber found a double-bit error
     logic               input_error;      // header or record parity error in the sequencer
     logic               decision_sent;    // word taken at the output port
     logic               reload_done;      // CRC matched, banks swapped
