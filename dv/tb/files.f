@@ -3,4 +3,6 @@
 dv/tb/lul_tb_if.sv
 dv/tb/lul_tb_pkg.sv
 dv/tb/lul_tb_tests_pkg.sv
+dv/tb/lul_tb_fault_tests_pkg.sv
+dv/tb/lul_tb_control_tests_pkg.sv
 dv/tb/tb_top.sv

@@ -6,6 +6,8 @@ module tb_top;
   import lul_pkg::*;
   import lul_tb_pkg::*;
   import lul_tb_tests_pkg::*;
+  import lul_tb_fault_tests_pkg::*;
+  import lul_tb_control_tests_pkg::*;
 
 `ifdef LUL_ENDCAP
   localparam lul_cfg_t Cfg = LulCfgEndcap;
@@ -114,6 +116,8 @@ module tb_top;
     lul_log::verbose = $test$plusargs("VERBOSE");
     env = new(vif, name, Cfg.copies);
     test = lul_test_factory::create(name, env);
+    if (test == null) test = lul_fault_test_factory::create(name, env);
+    if (test == null) test = lul_control_test_factory::create(name, env);
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
       $fatal(1, "unknown test");
