@@ -5,22 +5,26 @@
 module lul_candidate_queue
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel,
+    parameter  lul_cfg_t    Cfg            = LulCfgBarrel,
+    parameter  type         cand_write_t   = lul_pkg::lul_cand_write_t,
+    parameter  type         cand_head_t    = lul_pkg::lul_cand_head_t,
+    parameter  type         record_read_t  = lul_pkg::lul_record_read_t,
+    parameter  type         release_t      = lul_pkg::lul_release_t,
     localparam int unsigned OccupancyWidth = $clog2(Cfg.queue_depth + 1)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  refresh_i,
-    input  lul_cand_write_t                       cand_write_i,
-    output lul_cand_head_t                        head_o,
-    input  logic                                  pop_i,
-    input  lul_record_read_t                      record_read_i,
-    output lul_record_word_t                      record_data_o,
-    input  lul_release_t                          release_i,
-    output logic                                  overflow_o,
-    output logic                                  accepted_o,
-    output logic                                  loss_o,
-    output logic             [OccupancyWidth-1:0] occupancy_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             refresh_i,
+    input  cand_write_t                      cand_write_i,
+    output cand_head_t                       head_o,
+    input  logic                             pop_i,
+    input  record_read_t                     record_read_i,
+    output lul_record_word_t                 record_data_o,
+    input  release_t                         release_i,
+    output logic                             overflow_o,
+    output logic                             accepted_o,
+    output logic                             loss_o,
+    output logic        [OccupancyWidth-1:0] occupancy_o
 );
 
   localparam int unsigned Entries = Cfg.queue_depth;
@@ -35,6 +39,12 @@ module lul_candidate_queue
     logic   active;
     entry_t entry;
   } fill_t;
+
+  // entries in arrival order, the head at position 0
+  typedef struct packed {
+    logic [OccupancyWidth-1:0] count;
+    entry_t [Entries-1:0]      entry;
+  } waiting_t;
 
   function automatic entry_t lowest_entry(entry_mask_t entries);
     entry_t entry;
@@ -76,13 +86,12 @@ module lul_candidate_queue
   entry_t                                write_entry;
 
   lul_header_t                           header_q      [Entries];
+  waiting_t                              waiting_q;
+  waiting_t                              waiting_d;
+  logic                                  waiting_pop;
+  logic                                  waiting_update;
   entry_t                                waiting_head;
   logic                                  waiting_empty;
-  // the list size is read only by the assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  waiting_full;
-  logic        [$clog2(Entries + 1)-1:0] waiting_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Allocation
@@ -170,19 +179,35 @@ module lul_candidate_queue
     if (accept) header_q[fill_q.entry] <= cand_write_i.header;
   end
 
-  lul_fifo #(
-      .T    (entry_t),
-      .Depth(Entries)
+  assign waiting_empty = (waiting_q.count == '0);
+  assign waiting_head  = waiting_q.entry[0];
+  assign waiting_pop   = pop_i && !waiting_empty;
+
+  // A pop shifts the list down by one, and an acceptance is placed behind the
+  // last entry that stays.
+  always_comb begin
+    logic [OccupancyWidth-1:0] tail;
+    waiting_d = waiting_q;
+    tail      = waiting_q.count - OccupancyWidth'(waiting_pop);
+    if (waiting_pop) begin
+      for (int e = 0; e < Entries - 1; e++) waiting_d.entry[e] = waiting_q.entry[e+1];
+    end
+    if (accept) waiting_d.entry[tail[EntryWidth-1:0]] = fill_q.entry;
+    waiting_d.count = tail + OccupancyWidth'(accept);
+  end
+
+  assign waiting_update = accept || waiting_pop;
+
+  lul_tmr_reg #(
+      .T         (waiting_t),
+      .ResetValue('0)
   ) u_waiting (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (accept),
-      .data_i (fill_q.entry),
-      .full_o (waiting_full),
-      .pop_i  (pop_i),
-      .data_o (waiting_head),
-      .empty_o(waiting_empty),
-      .count_o(waiting_count)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (waiting_update),
+      .refresh_i(refresh_i),
+      .d_i      (waiting_d),
+      .q_o      (waiting_q)
   );
 
   // Zero the head while the list is empty so no unwritten header leaves the
@@ -207,21 +232,50 @@ module lul_candidate_queue
 `ifndef SYNTHESIS
   localparam logic [WordWidth-1:0] LastWord = WordWidth'(RecordWords - 1);
 
-  entry_mask_t                 waiting_q;
+  entry_mask_t                 waiting_set_q;
+  entry_mask_t                 outstanding_q;
   entry_mask_t                 push_mask;
   entry_mask_t                 pop_mask;
+  entry_mask_t                 release_done_mask;
+  logic        [         31:0] arrival_q       [Entries];
+  logic        [         31:0] arrival_count_q;
   logic        [         31:0] accepted_total_q;
   logic        [         31:0] released_total_q;
   logic        [WordWidth-1:0] expected_word_q;
+  entry_t                      oldest_entry;
 
   assign push_mask = accept ? (entry_mask_t'(1) << fill_q.entry) : '0;
-  assign pop_mask  = (pop_i && !waiting_empty) ? (entry_mask_t'(1) << waiting_head) : '0;
+  assign pop_mask  = waiting_pop ? (entry_mask_t'(1) << waiting_head) : '0;
+  assign release_done_mask = release_i.valid ? (entry_mask_t'(1) << release_i.entry) : '0;
 
+  // entries waiting, and entries accepted but not yet released
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
-    end else if ((push_mask | pop_mask) != '0) begin
-      waiting_q <= (waiting_q & ~pop_mask) | push_mask;
+      waiting_set_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      waiting_set_q <= (waiting_set_q & ~pop_mask) | push_mask;
+      outstanding_q <= (outstanding_q & ~release_done_mask) | push_mask;
+    end
+  end
+
+  // arrival stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_count_q <= '0;
+    end else if (accept) begin
+      arrival_count_q <= arrival_count_q + 1'b1;
+      arrival_q[fill_q.entry] <= arrival_count_q;
+    end
+  end
+
+  always_comb begin
+    oldest_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (waiting_set_q[e] && (!waiting_set_q[oldest_entry] ||
+                               (arrival_q[e] < arrival_q[oldest_entry]))) begin
+        oldest_entry = EntryWidth'(e);
+      end
     end
   end
 
@@ -256,14 +310,31 @@ module lul_candidate_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) allocate |-> !busy_q[alloc_entry])
   else $error("lul_candidate_queue: busy entry allocated");
 
+  // Words after the first go to the entry being filled, which is busy but
+  // holds no accepted candidate.
+  a_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_write |-> (cand_write_i.first ? !busy_q[write_entry]
+                                         : fill_q.active && !outstanding_q[write_entry]))
+  else $error("lul_candidate_queue: record word written to a busy entry");
+
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i.valid |-> busy_q[release_i.entry])
   else $error("lul_candidate_queue: free entry released");
 
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i.valid |-> outstanding_q[release_i.entry])
+  else $error("lul_candidate_queue: entry released without an acceptance or twice");
+
+  a_accept_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !outstanding_q[fill_q.entry])
+  else $error("lul_candidate_queue: entry accepted again before its release");
+
   a_release_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_i.valid |-> !waiting_q[release_i.entry] &&
+      release_i.valid |-> !waiting_set_q[release_i.entry] &&
                           !(fill_q.active && (fill_q.entry == release_i.entry)))
   else $error("lul_candidate_queue: entry released while waiting or being written");
 
@@ -273,17 +344,30 @@ module lul_candidate_queue
       32'(occupancy_o) == accepted_total_q - released_total_q + 32'(fill_q.active))
   else $error("lul_candidate_queue: occupancy differs from accepted minus released");
 
+  a_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $countones(outstanding_q) == 32'(accepted_total_q - released_total_q))
+  else $error("lul_candidate_queue: outstanding entries differ from accepted minus released");
+
   a_waiting_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !waiting_q[fill_q.entry])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !waiting_set_q[fill_q.entry])
   else $error("lul_candidate_queue: entry queued twice");
 
   a_waiting_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !waiting_full)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> 32'(waiting_q.count) < Entries)
   else $error("lul_candidate_queue: waiting list full at an acceptance");
 
   a_waiting_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(waiting_count) <= 32'(occupancy_o))
-  else $error("lul_candidate_queue: waiting list larger than the pool");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $countones(waiting_set_q) == 32'(waiting_q.count))
+  else $error("lul_candidate_queue: waiting list size differs from the entries waiting");
+
+  a_arrival_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_o.valid |-> head_o.entry == oldest_entry)
+  else $error("lul_candidate_queue: head %0d is not the oldest waiting entry %0d", head_o.entry,
+              oldest_entry);
 
   a_word_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

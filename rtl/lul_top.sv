@@ -174,7 +174,11 @@ module lul_top
   logic [$clog2(QueueDepth+1)-1:0] queue_occupancy;
 
   lul_candidate_queue #(
-    .Cfg(Cfg)
+    .Cfg          (Cfg),
+    .cand_write_t (lul_cand_write_t),
+    .cand_head_t  (lul_cand_head_t),
+    .record_read_t(lul_record_read_t),
+    .release_t    (lul_release_t)
   ) u_candidate_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),

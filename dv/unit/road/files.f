@@ -1,5 +1,4 @@
 rtl/lul_pkg.sv
-rtl/prim/lul_fifo.sv
 rtl/prim/lul_ram_1r1w.sv
 rtl/prim/lul_tmr_reg.sv
 rtl/prim/lul_clock_gate.sv
