@@ -5,24 +5,30 @@
 module lul_sequencer
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg           = LulCfgBarrel,
+    parameter type      cand_head_t   = lul_pkg::lul_cand_head_t,
+    parameter type      record_read_t = lul_pkg::lul_record_read_t,
+    parameter type      release_t     = lul_pkg::lul_release_t,
+    parameter type      issue_t       = lul_pkg::lul_issue_t,
+    parameter type      verdict_t     = lul_pkg::lul_verdict_t,
+    parameter type      retire_t      = lul_pkg::lul_retire_t
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              refresh_i,
-    input  lul_cand_head_t                    cand_head_i,
+    input  cand_head_t                        cand_head_i,
     output logic                              cand_pop_o,
-    output lul_record_read_t                  record_read_o,
+    output record_read_t                      record_read_o,
     input  lul_record_word_t                  record_data_i,
-    output lul_release_t                      release_o,
+    output release_t                          release_o,
     input  logic                              bank_active_i,
-    output lul_issue_t                        issue_o,
+    output issue_t                            issue_o,
     output lul_x_vec_t                        x_o,
     output logic             [Slots-1:0][1:0] slot_gen_o,
     output logic                              road_start_valid_o,
     output logic                              road_start_slot_o,
-    input  lul_verdict_t                      verdict_i,
-    output lul_retire_t                       retire_o,
+    input  verdict_t                          verdict_i,
+    output retire_t                           retire_o,
     input  logic                              retire_ready_i,
     output logic             [Slots-1:0]      slot_busy_o,
     output logic             [Slots-1:0]      slot_bank_o,
@@ -76,6 +82,7 @@ module lul_sequencer
   logic                         fetch_request   [Slots];
   logic        [LayerWidth-1:0] fetch_layer     [Slots];
   logic                         fetch_grant     [Slots];
+  logic                         record_pending  [Slots];
   logic                         record_valid    [Slots];
   logic                         record_error    [Slots];
   logic                         ready           [Slots];
@@ -86,7 +93,7 @@ module lul_sequencer
   logic                         issuing         [Slots];
   logic                         abort           [Slots];
   logic                         squash          [Slots];
-  lul_retire_t                  slot_retire     [Slots];
+  retire_t                      slot_retire     [Slots];
   logic                         retire_accept   [Slots];
   logic                         slot_free       [Slots];
   logic                         slot_running    [Slots];
@@ -101,7 +108,8 @@ module lul_sequencer
   logic                         issuing_last;
   read_tag_t                    read_q;
   read_tag_t                    read_d;
-  lul_record_t                  record;
+  read_tag_t                    record_tag_q;
+  lul_record_t                  record_q;
 
   // ==========================================================================
   // Retire and release
@@ -192,18 +200,42 @@ module lul_sequencer
     record_read_o.word  = word_t'(read_d.layer >> $clog2(RecordsPerWord));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= '0;
-    end else if (read_d.valid || read_q.valid) begin
-      read_q <= read_d;
-    end
+  lul_tmr_reg #(
+      .T         (read_tag_t),
+      .ResetValue('0)
+  ) u_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (read_d.valid || read_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (read_d),
+      .q_o      (read_q)
+  );
+
+  // The macro output is slow, so the record is registered before the parity
+  // check and the slot logic see it. This costs one cycle on the first step
+  // of a road, while later records are fetched ahead.
+  lul_tmr_reg #(
+      .T         (read_tag_t),
+      .ResetValue('0)
+  ) u_record_tag (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (read_q.valid || record_tag_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (read_q),
+      .q_o      (record_tag_q)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (read_q.valid) record_q <= record_data_i[read_q.layer[$clog2(RecordsPerWord)-1:0]];
   end
 
-  assign record = record_data_i[read_q.layer[$clog2(RecordsPerWord)-1:0]];
-
   always_comb begin
-    for (int s = 0; s < Slots; s++) record_valid[s] = read_q.valid && (read_q.slot == 1'(s));
+    for (int s = 0; s < Slots; s++) begin
+      record_pending[s] = read_q.valid && (read_q.slot == 1'(s));
+      record_valid[s]   = record_tag_q.valid && (record_tag_q.slot == 1'(s));
+    end
   end
 
   // ==========================================================================
@@ -212,45 +244,48 @@ module lul_sequencer
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     lul_sequencer_slot #(
-        .Cfg  (Cfg),
-        .Index(s)
+        .Cfg      (Cfg),
+        .Index    (s),
+        .verdict_t(verdict_t),
+        .retire_t (retire_t)
     ) u_slot (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .refresh_i      (refresh_i),
-        .load_i         (load[s]),
-        .load_error_i   (header_error),
-        .load_entry_i   (cand_head_i.entry),
-        .load_header_i  (cand_head_i.header),
-        .bank_active_i  (bank_active_i),
-        .fetch_request_o(fetch_request[s]),
-        .fetch_layer_o  (fetch_layer[s]),
-        .fetch_grant_i  (fetch_grant[s]),
-        .record_valid_i (record_valid[s]),
-        .record_i       (record),
-        .record_layer_i (read_q.layer),
-        .record_error_o (record_error[s]),
-        .ready_o        (ready[s]),
-        .chunk_head_o   (chunk_head[s]),
-        .chunk_pass_o   (chunk_pass[s]),
-        .chunk_h_src_o  (chunk_h_src[s]),
-        .grant_i        (grant[s]),
-        .issuing_i      (issuing[s]),
-        .issuing_last_i (issuing_last),
-        .issuing_head_i (issuer_q.head),
-        .issuing_pass_i (issuer_q.pass),
-        .verdict_i      (verdict_i),
-        .abort_o        (abort[s]),
-        .squash_o       (squash[s]),
-        .retire_o       (slot_retire[s]),
-        .retire_accept_i(retire_accept[s]),
-        .free_o         (slot_free[s]),
-        .running_o      (slot_running[s]),
-        .busy_o         (slot_busy_o[s]),
-        .bank_o         (slot_bank[s]),
-        .gen_o          (slot_gen[s]),
-        .entry_o        (slot_entry[s]),
-        .x_o            (slot_x[s])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .refresh_i       (refresh_i),
+        .load_i          (load[s]),
+        .load_error_i    (header_error),
+        .load_entry_i    (cand_head_i.entry),
+        .load_header_i   (cand_head_i.header),
+        .bank_active_i   (bank_active_i),
+        .fetch_request_o (fetch_request[s]),
+        .fetch_layer_o   (fetch_layer[s]),
+        .fetch_grant_i   (fetch_grant[s]),
+        .record_pending_i(record_pending[s]),
+        .record_valid_i  (record_valid[s]),
+        .record_i        (record_q),
+        .record_layer_i  (record_tag_q.layer),
+        .record_error_o  (record_error[s]),
+        .ready_o         (ready[s]),
+        .chunk_head_o    (chunk_head[s]),
+        .chunk_pass_o    (chunk_pass[s]),
+        .chunk_h_src_o   (chunk_h_src[s]),
+        .grant_i         (grant[s]),
+        .issuing_i       (issuing[s]),
+        .issuing_last_i  (issuing_last),
+        .issuing_head_i  (issuer_q.head),
+        .issuing_pass_i  (issuer_q.pass),
+        .verdict_i       (verdict_i),
+        .abort_o         (abort[s]),
+        .squash_o        (squash[s]),
+        .retire_o        (slot_retire[s]),
+        .retire_accept_i (retire_accept[s]),
+        .free_o          (slot_free[s]),
+        .running_o       (slot_running[s]),
+        .busy_o          (slot_busy_o[s]),
+        .bank_o          (slot_bank[s]),
+        .gen_o           (slot_gen[s]),
+        .entry_o         (slot_entry[s]),
+        .x_o             (slot_x[s])
     );
 
     assign slot_gen_o[s]  = slot_gen[s];
@@ -343,6 +378,9 @@ module lul_sequencer
   // The disable condition reads the asynchronous reset as data, which is harmless here.
   /* verilator lint_off SYNCASYNCNET */
 
+  // A 32-layer road with a third pass on every step retires well within this.
+  localparam int unsigned RetireLimit = 4096;
+
   logic        [QueueDepth-1:0] held_q;
   logic        [QueueDepth-1:0] held_d;
   logic        [           2:0] verdicts_owed_q[Slots];
@@ -389,6 +427,53 @@ module lul_sequencer
     verdict_for_running_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pay |-> slot_running[s])
     else $error("verdict for slot %0d while it runs no road", s);
+  end
+
+  // Every load owes one release, and an abort owes it too until the retire
+  // is taken.
+  for (genvar s = 0; s < Slots; s++) begin : g_release
+    logic release_owed_q;
+    logic aborted_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_owed_q <= 1'b0;
+        aborted_q      <= 1'b0;
+      end else begin
+        if (load[s]) release_owed_q <= 1'b1;
+        else if (retire_accept[s]) release_owed_q <= 1'b0;
+        if (abort[s]) aborted_q <= 1'b1;
+        else if (retire_accept[s]) aborted_q <= 1'b0;
+      end
+    end
+
+    loaded_slot_retires :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load[s] |-> ##[1:RetireLimit] slot_retire[s].valid)
+    else $error("slot %0d loaded and not retired within %0d cycles", s, RetireLimit);
+
+    release_once_per_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retire_accept[s] |-> release_owed_q)
+    else $error("slot %0d released an entry it does not hold", s);
+
+    released_before_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load[s] |-> !release_owed_q || retire_accept[s])
+    else $error("slot %0d loaded before its entry was released", s);
+
+    aborted_road_retires :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort[s] |=> slot_retire[s].valid)
+    else $error("slot %0d aborted a road without retiring it", s);
+
+    aborted_road_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load[s] |-> !aborted_q || retire_accept[s])
+    else $error("slot %0d reloaded before its aborted road released its entry", s);
+
+    aborted_road_stays :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aborted_q && !retire_accept[s] |=> aborted_q && slot_retire[s].valid)
+    else $error("slot %0d left the retire of an aborted road untaken", s);
   end
 
   popped_entry_not_held :

@@ -5,8 +5,10 @@
 module lul_sequencer_slot
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t    Cfg   = LulCfgBarrel,
-    parameter int unsigned Index = 0
+    parameter lul_cfg_t    Cfg       = LulCfgBarrel,
+    parameter int unsigned Index     = 0,
+    parameter type         verdict_t = lul_pkg::lul_verdict_t,
+    parameter type         retire_t  = lul_pkg::lul_retire_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -24,6 +26,7 @@ module lul_sequencer_slot
     output logic                          fetch_request_o,
     output logic         [LayerWidth-1:0] fetch_layer_o,
     input  logic                          fetch_grant_i,
+    input  logic                          record_pending_i,
     input  logic                          record_valid_i,
     input  lul_record_t                   record_i,
     input  logic         [LayerWidth-1:0] record_layer_i,
@@ -39,10 +42,10 @@ module lul_sequencer_slot
     input  logic                          issuing_head_i,
     input  logic         [           1:0] issuing_pass_i,
     // verdicts and retire
-    input  lul_verdict_t                  verdict_i,
+    input  verdict_t                      verdict_i,
     output logic                          abort_o,
     output logic                          squash_o,
-    output lul_retire_t                   retire_o,
+    output retire_t                       retire_o,
     input  logic                          retire_accept_i,
     // state
     output logic                          free_o,
@@ -314,8 +317,8 @@ module lul_sequencer_slot
     end
   end
 
-  // A read in flight returns in this cycle, so it counts as a step still to come.
-  assign more_steps   = records_q.next_valid || record_valid_i || (|pending_q);
+  // A read in flight counts as a step still to come.
+  assign more_steps   = records_q.next_valid || record_pending_i || record_valid_i || (|pending_q);
   assign record_ready = records_q.next_valid || (record_arrival && !record_error);
 
   always_comb begin
@@ -458,7 +461,7 @@ module lul_sequencer_slot
 
   always_comb begin
     fetch_request_o = (control_q.state == SlotRun) && !abort && !records_q.next_valid
-                      && !record_valid_i && (|pending_q);
+                      && !record_pending_i && !record_valid_i && (|pending_q);
     fetch_layer_o = lowest_layer(pending_q);
   end
 

@@ -213,7 +213,13 @@ module lul_top
   logic                    bank_active;
 
   lul_sequencer #(
-    .Cfg(Cfg)
+    .Cfg          (Cfg),
+    .cand_head_t  (lul_cand_head_t),
+    .record_read_t(lul_record_read_t),
+    .release_t    (lul_release_t),
+    .issue_t      (lul_issue_t),
+    .verdict_t    (lul_verdict_t),
+    .retire_t     (lul_retire_t)
   ) u_sequencer (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
