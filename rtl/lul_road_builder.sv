@@ -5,26 +5,30 @@
 module lul_road_builder
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg          = LulCfgBarrel,
+    parameter type      event_t      = lul_pkg::lul_event_t,
+    parameter type      road_write_t = lul_pkg::lul_road_write_t,
+    parameter type      cand_write_t = lul_pkg::lul_cand_write_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            event_valid_i,
-    input  lul_event_t                      event_i,
-    output logic                            event_ready_o,
-    input  lul_road_write_t                 road_write_i,
-    output logic                            road_write_ready_o,
-    input  logic            [RoadWidth-1:0] road_read_index_i,
-    output lul_road_t                       road_read_o,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        refresh_i,
+    input  logic                        event_valid_i,
+    input  event_t                      event_i,
+    output logic                        event_ready_o,
+    input  road_write_t                 road_write_i,
+    output logic                        road_write_ready_o,
+    input  logic        [RoadWidth-1:0] road_read_index_i,
+    output lul_road_t                   road_read_o,
     // only min_hits and min_ht are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lul_config_t                     config_i,
+    input  lul_config_t                 config_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lul_cand_write_t                 cand_write_o,
-    output logic                            event_parity_o,
-    output logic                            road_parity_o,
-    output logic                            loss_o,
-    output logic                            busy_o
+    output cand_write_t                 cand_write_o,
+    output logic                        event_parity_o,
+    output logic                        road_parity_o,
+    output logic                        road_error_o,
+    output logic                        loss_o
 );
 
   localparam int unsigned RoadCount = Cfg.roads;
@@ -38,17 +42,88 @@ module lul_road_builder
   typedef logic signed [PositionWidth-1:0] position_t;
   typedef logic signed [BoundWidth-1:0] bound_t;
   typedef logic [WordWidth-1:0] word_t;
+  typedef logic [RoadWidth-1:0] road_index_t;
   typedef logic [RoadCount-1:0] road_mask_t;
   typedef logic [RecordsPerWord-1:0] group_mask_t;
   typedef logic [RecordsPerWord-1:0][StrawWidth-1:0] group_straw_t;
   typedef lul_event_hit_t [RecordsPerWord-1:0] hit_group_t;
+  typedef position_t [RecordsPerWord-1:0] group_position_t;
 
   typedef enum logic [1:0] {
-    BufferFree,
+    BufferFree = 2'd0,
     BufferWait,
     BufferScan,
     BufferWrite
   } buffer_state_e;
+
+  // ==========================================================================
+  // Control state types
+  // ==========================================================================
+
+  typedef struct packed {
+    buffer_state_e second;
+    buffer_state_e first;
+  } buffers_t;
+
+  typedef struct packed {
+    logic  active;
+    word_t cycle;
+    logic  buffer;
+  } fetch_t;
+
+  typedef struct packed {
+    logic  valid;
+    word_t cycle;
+    logic  buffer;
+    logic  error;
+  } compare_t;
+
+  typedef struct packed {
+    logic                  error;
+    logic [CountWidth-1:0] min_hits;
+    logic [CountWidth-1:0] min_ht;
+  } scan_t;
+
+  localparam scan_t ScanReset = '{error: 1'b0, min_hits: CountWidth'(1), min_ht: '0};
+
+  typedef struct packed {
+    logic valid;
+    logic buffer;
+  } tally_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        buffer;
+    logic        error;
+    logic        any;
+    road_index_t road;
+    road_mask_t  pass;
+  } result_t;
+
+  // next_road and more are derived from pending a cycle late, which is in
+  // time because the next road is taken seven cycles after pending changes
+  typedef struct packed {
+    logic        active;
+    logic        buffer;
+    road_index_t road;
+    word_t       word;
+    logic        more;
+    road_index_t next_road;
+    road_mask_t  pending;
+  } write_t;
+
+  typedef struct packed {
+    logic  valid;
+    word_t word;
+    logic  usable;
+  } emit_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  first;
+    logic  last;
+    word_t word;
+  } cand_t;
 
   // ==========================================================================
   // Road arithmetic
@@ -58,14 +133,8 @@ module lul_road_builder
     return position_t'({{(PositionWidth - 8) {slope[7]}}, slope});
   endfunction
 
-  // slope x 4 x group, in 1/16 straw, by shifts and adds
-  function automatic position_t group_shift(logic [7:0] slope, word_t group);
-    position_t shift;
-    shift = '0;
-    for (int b = 0; b < WordWidth; b++) begin
-      if (group[b]) shift = shift + (slope_of(slope) <<< (b + 2));
-    end
-    return shift;
+  function automatic position_t straw_position(logic [StrawWidth-1:0] straw);
+    return position_t'({straw, 4'b0000});
   endfunction
 
   function automatic bound_t lower_bound(logic [StrawWidth-1:0] base, logic [3:0] half_width);
@@ -79,13 +148,9 @@ module lul_road_builder
   // The window test |16 straw - 16 base - slope l| <= 16 half_width is done
   // in whole straws: with a = 16 straw - slope l, it holds exactly when
   // floor(a / 16) >= base - half_width and ceil(a / 16) <= base + half_width.
-  function automatic logic in_window(logic [7:0] slope, position_t shift,
-                                     logic [StrawWidth-1:0] straw, logic [1:0] position,
-                                     bound_t lower, bound_t upper);
-    position_t a;
-    bound_t    whole;
-    logic      fraction;
-    a        = position_t'({straw, 4'b0000}) - shift - slope_of(slope) * position_t'(position);
+  function automatic logic in_window(position_t a, bound_t lower, bound_t upper);
+    bound_t whole;
+    logic   fraction;
     whole    = a[PositionWidth-1:4];
     fraction = (a[3:0] != '0);
     return (whole >= lower) && ((whole < upper) || ((whole == upper) && !fraction));
@@ -98,8 +163,19 @@ module lul_road_builder
     return count;
   endfunction
 
-  function automatic logic [RoadWidth-1:0] lowest_road(road_mask_t roads);
-    logic [RoadWidth-1:0] road;
+  // popcount as a tree of four byte counts
+  function automatic logic [CountWidth-1:0] mask_count(logic [Layers-1:0] mask);
+    logic [3:0][3:0] quarter;
+    for (int q = 0; q < 4; q++) begin
+      quarter[q] = '0;
+      for (int l = 0; l < 8; l++) quarter[q] = quarter[q] + 4'(mask[8*q+l]);
+    end
+    return (CountWidth'(quarter[0]) + CountWidth'(quarter[1])) +
+           (CountWidth'(quarter[2]) + CountWidth'(quarter[3]));
+  endfunction
+
+  function automatic road_index_t lowest_road(road_mask_t roads);
+    road_index_t road;
     road = '0;
     for (int r = RoadCount - 1; r >= 0; r--) begin
       if (roads[r]) road = RoadWidth'(r);
@@ -122,134 +198,167 @@ module lul_road_builder
   // Signals
   // ==========================================================================
 
-  lul_event_t                           event_q          [  Buffers];
-  buffer_state_e                        buffer_state_q   [  Buffers];
-  buffer_state_e                        buffer_state_d   [  Buffers];
-  logic             [      Buffers-1:0] buffer_waiting;
-  logic                                 fill;
-  logic                                 fill_buffer;
-  logic                                 buffer_update;
+  logic                         data_clk;
 
-  lul_road_t                            road_table       [RoadCount];
-  road_mask_t                           road_usable;
-  road_mask_t                           road_corrupt;
-  logic                                 road_write;
-  logic                                 write_hold;
+  buffers_t                     buffers_q;
+  buffers_t                     buffers_d;
+  buffer_state_e                buffer_state  [Buffers];
+  logic         [  Buffers-1:0] buffer_waiting;
+  logic                         fill;
+  logic                         fill_buffer;
+  logic                         buffer_update;
+  event_t                       event_q       [Buffers];
+  logic         [  Buffers-1:0] event_crossing_parity_q;
+  logic         [  Buffers-1:0] event_mask_parity_q;
+  logic         [  Buffers-1:0] header_error;
 
-  logic                                 fetch_active_q;
-  word_t                                fetch_cycle_q;
-  logic                                 fetch_buffer_q;
-  logic                                 fetch_last;
-  logic                                 scan_start;
-  logic                                 scan_buffer_next;
-  hit_group_t                           fetch_hits;
-  group_mask_t                          fetch_mask;
-  group_straw_t                         fetch_straw;
-  group_mask_t                          fetch_ht;
-  logic                                 fetch_error;
+  lul_road_t                    road_table    [RoadCount];
+  road_mask_t                   road_usable;
+  road_mask_t                   road_corrupt;
+  logic                         road_write;
+  logic                         write_hold;
 
-  logic                                 compare_valid_q;
-  word_t                                compare_cycle_q;
-  logic                                 compare_buffer_q;
-  group_straw_t                         compare_straw_q;
-  group_mask_t                          compare_ht_q;
-  group_mask_t                          compare_mask_q;
-  logic                                 compare_error_q;
-  logic                                 compare_first;
-  logic                                 compare_last;
-  logic                                 scan_error_q;
-  logic             [   CountWidth-1:0] min_hits_q;
-  logic             [   CountWidth-1:0] min_ht_q;
+  fetch_t                       fetch_q;
+  fetch_t                       fetch_d;
+  logic                         fetch_last;
+  logic                         scan_start;
+  logic                         scan_buffer_next;
+  hit_group_t                   fetch_hits;
+  group_mask_t                  fetch_mask;
+  group_straw_t                 fetch_straw;
+  group_mask_t                  fetch_ht;
+  logic                         fetch_error;
 
-  logic                                 tally_valid_q;
-  logic                                 tally_buffer_q;
-  road_mask_t                           tally_pass;
+  compare_t                     compare_q;
+  compare_t                     compare_d;
+  logic                         compare_valid_q;
+  word_t                        compare_cycle_q;
+  logic                         compare_buffer_q;
+  logic                         compare_error_q;
+  group_straw_t                 compare_straw_q;
+  group_mask_t                  compare_ht_q;
+  group_mask_t                  compare_mask_q;
+  logic                         compare_first;
+  logic                         compare_last;
+  scan_t                        scan_q;
+  scan_t                        scan_d;
 
-  logic                                 result_valid_q;
-  logic                                 result_buffer_q;
-  logic                                 result_error_q;
-  road_mask_t                           result_pass_q;
-  logic                                 result_discard;
-  logic                                 result_leave;
+  tally_t                       tally_q;
+  tally_t                       tally_d;
+  road_mask_t                   tally_pass;
 
-  logic                                 write_active_q;
-  logic                                 write_buffer_q;
-  logic             [    RoadWidth-1:0] write_road_q;
-  word_t                                write_word_q;
-  road_mask_t                           pending_q;
-  logic                                 writer_free;
-  logic                                 write_last_word;
-  logic                                 write_finish;
-  logic                                 transfer;
-  road_mask_t                           next_source;
-  logic             [    RoadWidth-1:0] next_road;
-  hit_group_t                           write_hits;
-  lul_road_t                            write_entry;
+  result_t                      result_q;
+  result_t                      result_d;
+  logic                         result_discard;
+  logic                         result_leave;
 
-  logic                                 emit_valid_q;
-  word_t                                emit_word_q;
-  logic             [    RoadWidth-1:0] emit_road_q;
-  logic             [CrossingWidth-1:0] emit_crossing_q;
-  logic             [              7:0] emit_slope_q;
-  bound_t                               emit_lower_q;
-  bound_t                               emit_upper_q;
-  logic                                 emit_usable_q;
-  group_straw_t                         emit_straw_q;
-  lul_record_word_t                     emit_record_q;
-  group_mask_t                          emit_mask_q;
-  logic                                 emit_first;
-  logic                                 emit_last;
-  position_t                            emit_shift;
-  group_mask_t                          emit_match;
-  lul_record_word_t                     emit_records;
-  logic             [ HeldMaskBits-1:0] mask_q;
-  logic             [   CountWidth-1:0] count_q;
-  lul_header_t                          emit_header;
+  write_t                       write_q;
+  write_t                       write_d;
+  logic                         writer_free;
+  logic                         write_last_word;
+  logic                         write_finish;
+  logic                         transfer;
+  hit_group_t                   write_hits;
+  lul_road_t                    write_entry;
 
-  logic                                 cand_valid_q;
-  logic                                 cand_first_q;
-  logic                                 cand_last_q;
-  word_t                                cand_word_q;
-  lul_record_word_t                     cand_records_q;
-  lul_header_t                          cand_header_q;
+  emit_t                        emit_q;
+  emit_t                        emit_d;
+  logic                         emit_first;
+  logic                         emit_last;
+  road_index_t                  emit_road_q;
+  logic                         emit_road_parity_q;
+  logic         [CrossingWidth-1:0] emit_crossing_q;
+  logic                         emit_crossing_parity_q;
+  logic                         emit_fault_q;
+  position_t                    emit_step_q;
+  group_position_t              emit_low_q;
+  group_position_t              emit_high_q;
+  group_straw_t                 emit_straw_q;
+  lul_record_word_t             emit_record_q;
+  group_mask_t                  emit_mask_q;
+  group_mask_t                  emit_match;
+  lul_record_word_t             emit_records;
+  logic         [HeldMaskBits-1:0] mask_q;
+  logic                         mask_parity_q;
+  lul_header_t                  emit_header;
 
-  logic                                 busy_q;
-  logic                                 busy_d;
+  cand_t                        cand_q;
+  cand_t                        cand_d;
+  lul_record_word_t             cand_records_q;
+  lul_header_t                  cand_header_q;
+
+  logic                         busy_q;
+  logic                         busy_d;
+
+  // ==========================================================================
+  // Clock gate
+  // ==========================================================================
+
+  // Tables, buffers and the pipeline data sit behind the coarse gate. The TMR
+  // control registers stay on clk_i, because a gate shared by all three
+  // copies would be a single point of failure, and their refresh must run
+  // while the gate is closed.
+  lul_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (event_valid_i || road_write_i.valid || busy_q),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
 
   // ==========================================================================
   // Event buffers
   // ==========================================================================
 
-  assign event_ready_o = (buffer_state_q[0] == BufferFree) || (buffer_state_q[1] == BufferFree);
-  assign fill          = event_valid_i && event_ready_o;
-  assign fill_buffer   = (buffer_state_q[0] != BufferFree);
+  assign buffer_state[0] = buffers_q.first;
+  assign buffer_state[1] = buffers_q.second;
 
-  always_ff @(posedge clk_i) begin
-    if (fill) event_q[fill_buffer] <= event_i;
+  assign event_ready_o = (buffer_state[0] == BufferFree) || (buffer_state[1] == BufferFree);
+  assign fill          = event_valid_i && event_ready_o;
+  assign fill_buffer   = (buffer_state[0] != BufferFree);
+
+  // The crossing and the mask get a parity bit each at the fill, so an upset
+  // in the buffer is seen by the scan and by the write-out.
+  always_ff @(posedge data_clk) begin
+    if (fill) begin
+      event_q[fill_buffer]                 <= event_i;
+      event_crossing_parity_q[fill_buffer] <= ^event_i.crossing;
+      event_mask_parity_q[fill_buffer]     <= ^event_i.mask;
+    end
+  end
+
+  for (genvar b = 0; b < Buffers; b++) begin : g_header_check
+    assign header_error[b] = (event_crossing_parity_q[b] ^ (^event_q[b].crossing)) ||
+                             (event_mask_parity_q[b] ^ (^event_q[b].mask));
   end
 
   // buffer ownership
   always_comb begin
-    for (int b = 0; b < Buffers; b++) buffer_state_d[b] = buffer_state_q[b];
-    if (fill) buffer_state_d[fill_buffer] = BufferWait;
-    if (scan_start) buffer_state_d[scan_buffer_next] = BufferScan;
-    if (result_discard) buffer_state_d[result_buffer_q] = BufferFree;
-    if (transfer) buffer_state_d[result_buffer_q] = BufferWrite;
-    if (write_finish) buffer_state_d[write_buffer_q] = BufferFree;
+    buffer_state_e state[Buffers];
+    for (int b = 0; b < Buffers; b++) state[b] = buffer_state[b];
+    if (fill) state[fill_buffer] = BufferWait;
+    if (scan_start) state[scan_buffer_next] = BufferScan;
+    if (result_discard) state[result_q.buffer] = BufferFree;
+    if (transfer) state[result_q.buffer] = BufferWrite;
+    if (write_finish) state[write_q.buffer] = BufferFree;
+    buffers_d = '{second: state[1], first: state[0]};
   end
 
   assign buffer_update = fill || scan_start || result_discard || transfer || write_finish;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < Buffers; b++) buffer_state_q[b] <= BufferFree;
-    end else if (buffer_update) begin
-      for (int b = 0; b < Buffers; b++) buffer_state_q[b] <= buffer_state_d[b];
-    end
-  end
+  lul_tmr_reg #(
+      .T         (buffers_t),
+      .ResetValue('0)
+  ) u_buffers (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (buffer_update),
+      .refresh_i(refresh_i),
+      .d_i      (buffers_d),
+      .q_o      (buffers_q)
+  );
 
   for (genvar b = 0; b < Buffers; b++) begin : g_waiting
-    assign buffer_waiting[b] = (buffer_state_q[b] == BufferWait);
+    assign buffer_waiting[b] = (buffer_state[b] == BufferWait);
   end
 
   // ==========================================================================
@@ -258,15 +367,15 @@ module lul_road_builder
 
   // The table must stay constant from the start of a scan to the end of its
   // write-out, because the write-out recomputes the matched layers.
-  assign road_write_ready_o = !fetch_active_q && !compare_valid_q && !tally_valid_q &&
-                              !result_valid_q && !write_active_q;
+  assign road_write_ready_o = !fetch_q.active && !compare_valid_q && !tally_q.valid &&
+                              !result_q.valid && !write_q.active;
   assign road_write = road_write_i.valid && road_write_ready_o;
   assign write_hold = road_write_i.valid && !road_write_ready_o;
 
   for (genvar r = 0; r < RoadCount; r++) begin : g_table
     lul_road_t entry_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge data_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_q <= '0;
       end else if (road_write && (road_write_i.index == RoadWidth'(r))) begin
@@ -279,7 +388,10 @@ module lul_road_builder
     assign road_usable[r]  = entry_q.enable && !road_corrupt[r];
   end
 
-  assign road_read_o = road_table[road_read_index_i];
+  // The error is a level straight from the table flops, so it is seen while
+  // the gate is closed and stays until the entry is written again.
+  assign road_error_o = (road_corrupt != '0);
+  assign road_read_o  = road_table[road_read_index_i];
 
   // ==========================================================================
   // Scan fetch
@@ -288,30 +400,37 @@ module lul_road_builder
   // One group of four hits is registered a cycle ahead of its compare. The
   // next scan may start in the last fetch cycle, and its result register is
   // free by then because a third event would need a third buffer.
-  assign fetch_last = fetch_active_q && (fetch_cycle_q == LastWord);
+  assign fetch_last = fetch_q.active && (fetch_q.cycle == LastWord);
   assign scan_buffer_next = buffer_waiting[1];
-  assign scan_start = (buffer_waiting != '0) && !write_hold && (!fetch_active_q || fetch_last);
+  assign scan_start = (buffer_waiting != '0) && !write_hold && (!fetch_q.active || fetch_last);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_active_q <= 1'b0;
-      fetch_cycle_q  <= '0;
-      fetch_buffer_q <= 1'b0;
-    end else if (scan_start) begin
-      fetch_active_q <= 1'b1;
-      fetch_cycle_q  <= '0;
-      fetch_buffer_q <= scan_buffer_next;
-    end else if (fetch_active_q) begin
-      fetch_cycle_q <= fetch_cycle_q + 1'b1;
-      if (fetch_last) fetch_active_q <= 1'b0;
+  always_comb begin
+    fetch_d = fetch_q;
+    if (scan_start) begin
+      fetch_d = '{active: 1'b1, cycle: '0, buffer: scan_buffer_next};
+    end else if (fetch_q.active) begin
+      fetch_d.cycle = fetch_q.cycle + 1'b1;
+      if (fetch_last) fetch_d.active = 1'b0;
     end
   end
 
-  assign fetch_hits = event_q[fetch_buffer_q].hits[{fetch_cycle_q, 2'b00}+:RecordsPerWord];
-  assign fetch_mask = event_q[fetch_buffer_q].mask[{fetch_cycle_q, 2'b00}+:RecordsPerWord];
+  lul_tmr_reg #(
+      .T         (fetch_t),
+      .ResetValue('0)
+  ) u_fetch (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (scan_start || fetch_q.active),
+      .refresh_i(refresh_i),
+      .d_i      (fetch_d),
+      .q_o      (fetch_q)
+  );
+
+  assign fetch_hits = event_q[fetch_q.buffer].hits[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
+  assign fetch_mask = event_q[fetch_q.buffer].mask[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
 
   always_comb begin
-    fetch_error = 1'b0;
+    fetch_error = header_error[fetch_q.buffer];
     for (int k = 0; k < RecordsPerWord; k++) begin
       fetch_straw[k] = fetch_hits[k].straw;
       fetch_ht[k]    = fetch_hits[k].ht;
@@ -319,22 +438,35 @@ module lul_road_builder
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_valid_q <= 1'b0;
-    end else if (fetch_active_q || compare_valid_q) begin
-      compare_valid_q <= fetch_active_q;
+  always_comb begin
+    compare_d       = compare_q;
+    compare_d.valid = fetch_q.active;
+    if (fetch_q.active) begin
+      compare_d.cycle  = fetch_q.cycle;
+      compare_d.buffer = fetch_q.buffer;
+      compare_d.error  = fetch_error;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fetch_active_q) begin
-      compare_cycle_q  <= fetch_cycle_q;
-      compare_buffer_q <= fetch_buffer_q;
-      compare_straw_q  <= fetch_straw;
-      compare_ht_q     <= fetch_ht;
-      compare_mask_q   <= fetch_mask;
-      compare_error_q  <= fetch_error;
+  lul_tmr_reg #(
+      .T         (compare_t),
+      .ResetValue('0)
+  ) u_compare (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (fetch_q.active || compare_valid_q),
+      .refresh_i(refresh_i),
+      .d_i      (compare_d),
+      .q_o      (compare_q)
+  );
+
+  assign {compare_valid_q, compare_cycle_q, compare_buffer_q, compare_error_q} = compare_q;
+
+  always_ff @(posedge data_clk) begin
+    if (fetch_q.active) begin
+      compare_straw_q <= fetch_straw;
+      compare_ht_q    <= fetch_ht;
+      compare_mask_q  <= fetch_mask;
     end
   end
 
@@ -345,46 +477,58 @@ module lul_road_builder
   assign compare_first = compare_valid_q && (compare_cycle_q == '0);
   assign compare_last  = compare_valid_q && (compare_cycle_q == LastWord);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_error_q <= 1'b0;
-    end else if (compare_valid_q) begin
-      scan_error_q <= (scan_error_q && !compare_first) || compare_error_q;
-    end
-  end
-
   // The cuts are taken with the first compare and used at the tally, which
   // comes before the first compare of the next event.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      min_hits_q <= CountWidth'(1);
-      min_ht_q   <= '0;
-    end else if (compare_first) begin
-      min_hits_q <= (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
-      min_ht_q   <= config_i.min_ht;
+  always_comb begin
+    scan_d       = scan_q;
+    scan_d.error = (scan_q.error && !compare_first) || compare_error_q;
+    if (compare_first) begin
+      scan_d.min_hits = (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
+      scan_d.min_ht   = config_i.min_ht;
     end
   end
 
-  // per-road counts
+  lul_tmr_reg #(
+      .T         (scan_t),
+      .ResetValue(ScanReset)
+  ) u_scan (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (compare_valid_q),
+      .refresh_i(refresh_i),
+      .d_i      (scan_d),
+      .q_o      (scan_q)
+  );
+
+  // Each road keeps slope x 4 x group in a register that steps with the
+  // fetch, so the compare adds no multiple of the group number.
   for (genvar r = 0; r < RoadCount; r++) begin : g_road
-    position_t                    shift;
+    position_t                    slope;
+    position_t                    shift_q;
     bound_t                       lower;
     bound_t                       upper;
     group_mask_t                  match;
     logic        [CountWidth-1:0] hit_count_q;
     logic        [CountWidth-1:0] ht_count_q;
 
-    assign shift = group_shift(road_table[r].slope, compare_cycle_q);
+    assign slope = slope_of(road_table[r].slope);
     assign lower = lower_bound(road_table[r].base, road_table[r].half_width);
     assign upper = upper_bound(road_table[r].base, road_table[r].half_width);
 
-    for (genvar k = 0; k < RecordsPerWord; k++) begin : g_layer
-      assign match[k] = compare_mask_q[k] && road_usable[r] && in_window(
-          road_table[r].slope, shift, compare_straw_q[k], 2'(k), lower, upper
-      );
+    always_ff @(posedge data_clk) begin
+      if (fetch_q.active) begin
+        shift_q <= (fetch_q.cycle == '0) ? '0 : shift_q + (slope <<< 2);
+      end
     end
 
-    always_ff @(posedge clk_i) begin
+    for (genvar k = 0; k < RecordsPerWord; k++) begin : g_layer
+      position_t offset;
+
+      assign offset = straw_position(compare_straw_q[k]) - shift_q - slope * position_t'(k);
+      assign match[k] = compare_mask_q[k] && road_usable[r] && in_window(offset, lower, upper);
+    end
+
+    always_ff @(posedge data_clk) begin
       if (compare_valid_q) begin
         hit_count_q <= (compare_first ? '0 : hit_count_q) + CountWidth'(group_count(match));
         ht_count_q <= (compare_first ? '0 : ht_count_q) + CountWidth'(group_count(
@@ -393,105 +537,157 @@ module lul_road_builder
       end
     end
 
-    assign tally_pass[r] = (hit_count_q >= min_hits_q) && (ht_count_q >= min_ht_q);
+    // An entry that fails its parity by the tally is never a candidate.
+    assign tally_pass[r] = (hit_count_q >= scan_q.min_hits) && (ht_count_q >= scan_q.min_ht) &&
+                           road_usable[r];
   end
 
   // ==========================================================================
   // Scan tally and result
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tally_valid_q  <= 1'b0;
-      tally_buffer_q <= 1'b0;
-    end else if (compare_last || tally_valid_q) begin
-      tally_valid_q  <= compare_last;
-      tally_buffer_q <= compare_buffer_q;
-    end
-  end
+  assign tally_d = '{valid: compare_last, buffer: compare_buffer_q};
 
-  assign result_discard = result_valid_q && (result_error_q || (result_pass_q == '0));
-  assign transfer = result_valid_q && !result_error_q && (result_pass_q != '0) && writer_free;
+  lul_tmr_reg #(
+      .T         (tally_t),
+      .ResetValue('0)
+  ) u_tally (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (compare_last || tally_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (tally_d),
+      .q_o      (tally_q)
+  );
+
+  assign result_discard = result_q.valid && (result_q.error || !result_q.any);
+  assign transfer = result_q.valid && !result_q.error && result_q.any && writer_free;
   assign result_leave = result_discard || transfer;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_q  <= 1'b0;
-      result_buffer_q <= 1'b0;
-      result_error_q  <= 1'b0;
-      result_pass_q   <= '0;
-    end else if (tally_valid_q) begin
-      result_valid_q  <= 1'b1;
-      result_buffer_q <= tally_buffer_q;
-      result_error_q  <= scan_error_q;
-      result_pass_q   <= tally_pass;
+  // The first road and the emptiness of the pass mask are found here, so the
+  // write-out takes them from a register.
+  always_comb begin
+    result_d = result_q;
+    if (tally_q.valid) begin
+      result_d = '{
+          valid: 1'b1,
+          buffer: tally_q.buffer,
+          error: scan_q.error,
+          any: (tally_pass != '0),
+          road: lowest_road(tally_pass),
+          pass: tally_pass
+      };
     end else if (result_leave) begin
-      result_valid_q <= 1'b0;
+      result_d.valid = 1'b0;
     end
   end
+
+  lul_tmr_reg #(
+      .T         (result_t),
+      .ResetValue('0)
+  ) u_result (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (tally_q.valid || result_leave),
+      .refresh_i(refresh_i),
+      .d_i      (result_d),
+      .q_o      (result_q)
+  );
 
   // ==========================================================================
   // Write-out select
   // ==========================================================================
 
-  assign write_last_word = write_active_q && (write_word_q == LastWord);
-  assign write_finish    = write_last_word && (pending_q == '0);
-  assign writer_free     = !write_active_q || write_finish;
+  assign write_last_word = write_q.active && (write_q.word == LastWord);
+  assign write_finish    = write_last_word && !write_q.more;
+  assign writer_free     = !write_q.active || write_finish;
 
-  assign next_source     = transfer ? result_pass_q : pending_q;
-  assign next_road       = lowest_road(next_source);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_active_q <= 1'b0;
-      write_buffer_q <= 1'b0;
-      write_road_q   <= '0;
-      write_word_q   <= '0;
-      pending_q      <= '0;
-    end else if (transfer || write_active_q) begin
-      write_word_q <= transfer ? '0 : write_word_q + 1'b1;
-      if (transfer) write_buffer_q <= result_buffer_q;
-      if (transfer || write_last_word) begin
-        write_active_q <= transfer || (pending_q != '0);
-        write_road_q   <= next_road;
-        pending_q      <= next_source & ~(road_mask_t'(1) << next_road);
-      end
+  always_comb begin
+    write_d           = write_q;
+    write_d.more      = (write_q.pending != '0);
+    write_d.next_road = lowest_road(write_q.pending);
+    write_d.word      = write_q.word + 1'b1;
+    if (transfer) begin
+      write_d.active  = 1'b1;
+      write_d.buffer  = result_q.buffer;
+      write_d.road    = result_q.road;
+      write_d.word    = '0;
+      write_d.pending = result_q.pass & ~(road_mask_t'(1) << result_q.road);
+    end else if (write_last_word) begin
+      write_d.active  = write_q.more;
+      write_d.road    = write_q.next_road;
+      write_d.pending = write_q.pending & ~(road_mask_t'(1) << write_q.next_road);
     end
   end
+
+  lul_tmr_reg #(
+      .T         (write_t),
+      .ResetValue('0)
+  ) u_write (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (transfer || write_q.active),
+      .refresh_i(refresh_i),
+      .d_i      (write_d),
+      .q_o      (write_q)
+  );
 
   // Matched layers of the current road are recomputed four at a time, so the
   // scan counters are free for the other buffer. The road entry and the hit
   // group are registered here and used by the emit stage.
-  assign write_entry = road_table[write_road_q];
-  assign write_hits  = event_q[write_buffer_q].hits[{write_word_q, 2'b00}+:RecordsPerWord];
+  assign write_entry = road_table[write_q.road];
+  assign write_hits  = event_q[write_q.buffer].hits[{write_q.word, 2'b00}+:RecordsPerWord];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      emit_valid_q <= 1'b0;
-    end else if (write_active_q || emit_valid_q) begin
-      emit_valid_q <= write_active_q;
+  always_comb begin
+    emit_d = '{valid: write_q.active, word: write_q.word, usable: emit_q.usable};
+    if (write_q.active && (write_q.word == '0)) begin
+      emit_d.usable = write_entry.enable && !(^write_entry);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write_active_q) begin
-      emit_word_q <= write_word_q;
-      emit_mask_q <= event_q[write_buffer_q].mask[{write_word_q, 2'b00}+:RecordsPerWord];
+  lul_tmr_reg #(
+      .T         (emit_t),
+      .ResetValue('0)
+  ) u_emit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (write_q.active || emit_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (emit_d),
+      .q_o      (emit_q)
+  );
+
+  always_ff @(posedge data_clk) begin
+    if (write_q.active) begin
+      emit_mask_q <= event_q[write_q.buffer].mask[{write_q.word, 2'b00}+:RecordsPerWord];
       for (int k = 0; k < RecordsPerWord; k++) begin
         emit_straw_q[k]  <= write_hits[k].straw;
         emit_record_q[k] <= record_of(write_hits[k]);
       end
+      emit_fault_q <= ((write_q.word != '0) && emit_fault_q) || header_error[write_q.buffer];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write_active_q && (write_word_q == '0)) begin
-      emit_road_q     <= write_road_q;
-      emit_crossing_q <= event_q[write_buffer_q].crossing;
-      emit_slope_q    <= write_entry.slope;
-      emit_lower_q    <= lower_bound(write_entry.base, write_entry.half_width);
-      emit_upper_q    <= upper_bound(write_entry.base, write_entry.half_width);
-      emit_usable_q   <= write_entry.enable && !(^write_entry);
+  // The window of each of the four layers moves by 4 x slope a word. The
+  // road and crossing keep the parity of their source for the header.
+  always_ff @(posedge data_clk) begin
+    if (write_q.active && (write_q.word == '0)) begin
+      emit_road_q            <= write_q.road;
+      emit_road_parity_q     <= ^write_q.road;
+      emit_crossing_q        <= event_q[write_q.buffer].crossing;
+      emit_crossing_parity_q <= event_crossing_parity_q[write_q.buffer];
+      emit_step_q            <= slope_of(write_entry.slope) <<< 2;
+      for (int k = 0; k < RecordsPerWord; k++) begin
+        emit_low_q[k] <= position_t'({lower_bound(write_entry.base, write_entry.half_width),
+                                      4'b0000}) + slope_of(write_entry.slope) * position_t'(k);
+        emit_high_q[k] <= position_t'({upper_bound(write_entry.base, write_entry.half_width),
+                                       4'b0000}) + slope_of(write_entry.slope) * position_t'(k);
+      end
+    end else if (write_q.active) begin
+      for (int k = 0; k < RecordsPerWord; k++) begin
+        emit_low_q[k]  <= emit_low_q[k] + emit_step_q;
+        emit_high_q[k] <= emit_high_q[k] + emit_step_q;
+      end
     end
   end
 
@@ -499,66 +695,79 @@ module lul_road_builder
   // Write-out emit
   // ==========================================================================
 
-  assign emit_first = emit_valid_q && (emit_word_q == '0);
-  assign emit_last  = emit_valid_q && (emit_word_q == LastWord);
-  assign emit_shift = group_shift(emit_slope_q, emit_word_q);
+  assign emit_first = emit_q.valid && (emit_q.word == '0);
+  assign emit_last  = emit_q.valid && (emit_q.word == LastWord);
 
   for (genvar k = 0; k < RecordsPerWord; k++) begin : g_record
-    assign emit_match[k] = emit_mask_q[k] && emit_usable_q && in_window(
-        emit_slope_q, emit_shift, emit_straw_q[k], 2'(k), emit_lower_q, emit_upper_q
-    );
+    position_t position;
+
+    assign position = straw_position(emit_straw_q[k]);
+    assign emit_match[k] = emit_mask_q[k] && (position >= emit_low_q[k]) &&
+                           (position <= emit_high_q[k]);
     assign emit_records[k] = emit_match[k] ? emit_record_q[k] : '0;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit_valid_q) begin
-      count_q <= (emit_first ? '0 : count_q) + CountWidth'(group_count(emit_match));
+  // The mask parity is kept beside the mask, so an upset of mask_q fails the
+  // header check downstream.
+  always_ff @(posedge data_clk) begin
+    if (emit_q.valid && !emit_last) begin
+      mask_q[{emit_q.word, 2'b00}+:RecordsPerWord] <= emit_match;
+      mask_parity_q <= (!emit_first && mask_parity_q) ^ (^emit_match);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit_valid_q && !emit_last) begin
-      mask_q[{emit_word_q, 2'b00}+:RecordsPerWord] <= emit_match;
-    end
-  end
-
+  // The parity is built from the carried bits. After a failed event header
+  // check it is made wrong for the fields as sent, so the sequencer aborts the
+  // road with the input error; flipping the carried parity instead would
+  // cancel when the failed field is also a carried one.
   always_comb begin
-    emit_header = '0;
-    emit_header.crossing = emit_crossing_q;
-    emit_header.road = emit_road_q;
-    emit_header.mask = {emit_match, mask_q};
-    emit_header.hit_count = count_q + CountWidth'(group_count(emit_match));
-    emit_header.parity    = ^{emit_header.hit_count, emit_header.mask, emit_header.road,
-                              emit_header.crossing};
+    logic carried;
+    emit_header           = '0;
+    emit_header.crossing  = emit_crossing_q;
+    emit_header.road      = emit_road_q;
+    emit_header.mask      = {emit_match, mask_q};
+    emit_header.hit_count = mask_count(emit_header.mask);
+    carried = emit_crossing_parity_q ^ emit_road_parity_q ^ mask_parity_q ^ (^emit_match) ^
+              (^emit_header.hit_count);
+    emit_header.parity = emit_fault_q ? !(^emit_header) : carried;
   end
 
   // ==========================================================================
   // Candidate output
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
-    end else if (emit_valid_q || cand_valid_q) begin
-      cand_valid_q <= emit_valid_q;
+  // A road whose entry failed its parity by the first word is not written.
+  always_comb begin
+    cand_d       = cand_q;
+    cand_d.valid = emit_q.valid && emit_q.usable;
+    if (emit_q.valid) begin
+      cand_d.first = emit_first;
+      cand_d.last  = emit_last;
+      cand_d.word  = emit_q.word;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lul_tmr_reg #(
+      .T         (cand_t),
+      .ResetValue('0)
+  ) u_cand (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (emit_q.valid || cand_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (cand_d),
+      .q_o      (cand_q)
+  );
+
+  always_ff @(posedge data_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_first_q   <= 1'b0;
-      cand_last_q    <= 1'b0;
-      cand_word_q    <= '0;
       cand_records_q <= '0;
-    end else if (emit_valid_q) begin
-      cand_first_q   <= emit_first;
-      cand_last_q    <= emit_last;
-      cand_word_q    <= emit_word_q;
+    end else if (emit_q.valid) begin
       cand_records_q <= emit_records;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge data_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_header_q <= '0;
     end else if (emit_last) begin
@@ -567,10 +776,10 @@ module lul_road_builder
   end
 
   assign cand_write_o = '{
-          valid: cand_valid_q,
-          first: cand_first_q,
-          last: cand_last_q,
-          word: cand_word_q,
+          valid: cand_q.valid,
+          first: cand_q.first,
+          last: cand_q.last,
+          word: cand_q.word,
           records: cand_records_q,
           header: cand_header_q
       };
@@ -579,32 +788,34 @@ module lul_road_builder
   // Status
   // ==========================================================================
 
-  assign event_parity_o = result_valid_q && result_error_q;
-  assign loss_o = result_valid_q && result_error_q;
-  assign road_parity_o = compare_first && (road_corrupt != '0);
+  assign event_parity_o = result_q.valid && result_q.error;
+  assign loss_o = result_q.valid && result_q.error;
+  assign road_parity_o = compare_first && road_error_o;
 
-  // The clock gate opens on busy_o, so it is a flop that covers every stage.
-  assign busy_d = (buffer_state_d[0] != BufferFree) || (buffer_state_d[1] != BufferFree) ||
-                  write_active_q || emit_valid_q;
+  // The gate opens on busy_q, so it is a flop that covers every stage.
+  assign busy_d = (buffers_d.first != BufferFree) || (buffers_d.second != BufferFree) ||
+                  write_q.active || emit_q.valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= 1'b0;
-    end else if (busy_d != busy_q) begin
-      busy_q <= busy_d;
-    end
-  end
-
-  assign busy_o = busy_q;
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_busy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (busy_d != busy_q),
+      .refresh_i(refresh_i),
+      .d_i      (busy_d),
+      .q_o      (busy_q)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  lul_road_write_t road_write_held_q;
-  logic            road_write_waiting_q;
-  word_t           cand_word_next_q;
+  road_write_t road_write_held_q;
+  logic        road_write_waiting_q;
+  word_t       cand_word_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -619,8 +830,8 @@ module lul_road_builder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_word_next_q <= '0;
-    end else if (cand_valid_q) begin
-      cand_word_next_q <= cand_word_q + 1'b1;
+    end else if (cand_q.valid) begin
+      cand_word_next_q <= cand_q.word + 1'b1;
     end
   end
 
@@ -629,8 +840,8 @@ module lul_road_builder
   /* verilator lint_off SYNCASYNCNET */
   a_busy_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (buffer_state_q[0] != BufferFree) || (buffer_state_q[1] != BufferFree) || emit_valid_q ||
-      cand_valid_q |-> busy_o)
+      (buffer_state[0] != BufferFree) || (buffer_state[1] != BufferFree) || emit_q.valid ||
+      cand_q.valid |-> busy_q)
   else $error("lul_road_builder: work pending while not busy");
 
   // A scan is held back only while the other buffer is in the pipeline, so
@@ -641,33 +852,39 @@ module lul_road_builder
 
   a_fetch_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_active_q |-> buffer_state_q[fetch_buffer_q] == BufferScan)
+      fetch_q.active |-> buffer_state[fetch_q.buffer] == BufferScan)
   else $error("lul_road_builder: fetched buffer not owned by the scan");
 
   a_compare_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      compare_valid_q |-> buffer_state_q[compare_buffer_q] == BufferScan)
+      compare_valid_q |-> buffer_state[compare_buffer_q] == BufferScan)
   else $error("lul_road_builder: compared buffer not owned by the scan");
 
   a_result_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_q |-> buffer_state_q[result_buffer_q] == BufferScan)
+      result_q.valid |-> buffer_state[result_q.buffer] == BufferScan)
   else $error("lul_road_builder: scan result without its buffer");
 
   a_result_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tally_valid_q |-> !result_valid_q || result_leave)
+      tally_q.valid |-> !result_q.valid || result_leave)
   else $error("lul_road_builder: scan result overwritten");
 
   a_write_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_active_q |-> buffer_state_q[write_buffer_q] == BufferWrite)
+      write_q.active |-> buffer_state[write_q.buffer] == BufferWrite)
   else $error("lul_road_builder: written buffer not owned by the write-out");
+
+  a_next_road :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_last_word |-> (write_q.more == (write_q.pending != '0)) &&
+                          (!write_q.more || (write_q.next_road == lowest_road(write_q.pending))))
+  else $error("lul_road_builder: next road not settled at the last word");
 
   a_table_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      road_write |-> !fetch_active_q && !compare_valid_q && !tally_valid_q && !result_valid_q &&
-                     !write_active_q)
+      road_write |-> !fetch_q.active && !compare_valid_q && !tally_q.valid && !result_q.valid &&
+                     !write_q.active)
   else $error("lul_road_builder: road table written during a scan or write-out");
 
   a_road_write_held :
@@ -677,19 +894,20 @@ module lul_road_builder
 
   a_word_marks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cand_valid_q |-> (cand_first_q == (cand_word_q == '0)) &&
-                       (cand_last_q == (cand_word_q == LastWord)))
+      cand_q.valid |-> (cand_q.first == (cand_q.word == '0)) &&
+                       (cand_q.last == (cand_q.word == LastWord)))
   else $error("lul_road_builder: first or last on the wrong word");
 
   a_word_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cand_valid_q && !cand_first_q |-> cand_word_q == cand_word_next_q)
+      cand_q.valid && !cand_q.first |-> cand_q.word == cand_word_next_q)
   else $error("lul_road_builder: candidate words out of order");
 
   a_word_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cand_valid_q && !cand_last_q |=> cand_valid_q)
+      cand_q.valid && !cand_q.last |=> cand_q.valid)
   else $error("lul_road_builder: idle cycle inside a candidate");
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -129,25 +129,22 @@ module lul_top
   // Road builder and candidate pool
   // ==========================================================================
 
-  logic            road_clk;
-  logic            road_busy;
   lul_cand_write_t cand_write;
   logic            event_parity;
   logic            road_parity;
+  logic            road_error;
   logic            road_loss;
 
-  lul_clock_gate u_road_clock_gate (
-    .clk_i        (clk_i),
-    .enable_i     (event_valid | road_busy | road_write.valid),
-    .test_enable_i(1'b0),
-    .clk_o        (road_clk)
-  );
-
+  // The builder gates its own clock and keeps its TMR registers on clk_i.
   lul_road_builder #(
-    .Cfg(Cfg)
+    .Cfg         (Cfg),
+    .event_t     (lul_event_t),
+    .road_write_t(lul_road_write_t),
+    .cand_write_t(lul_cand_write_t)
   ) u_road_builder (
-    .clk_i             (road_clk),
+    .clk_i             (clk_i),
     .rst_ni            (rst_n),
+    .refresh_i         (refresh),
     .event_valid_i     (event_valid),
     .event_i           (event_data),
     .event_ready_o     (event_ready),
@@ -159,8 +156,8 @@ module lul_top
     .cand_write_o      (cand_write),
     .event_parity_o    (event_parity),
     .road_parity_o     (road_parity),
-    .loss_o            (road_loss),
-    .busy_o            (road_busy)
+    .road_error_o      (road_error),
+    .loss_o            (road_loss)
   );
 
   lul_cand_head_t                 cand_head;
@@ -408,6 +405,7 @@ module lul_top
     status.ingest           = ingest_events;
     status.event_parity     = event_parity;
     status.road_parity      = road_parity;
+    status.road_error       = road_error;
     status.cand_accepted    = cand_accepted;
     status.cand_overflow    = cand_overflow;
     status.road_done        = retire.valid & retire_ready & ~retire.uncorrectable

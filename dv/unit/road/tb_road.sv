@@ -29,7 +29,6 @@ module tb_road;
   // ==========================================================================
 
   logic                                        clk;
-  logic                                        gated_clk;
   logic                                        rst_n;
   int unsigned                                 cycle = 0;
 
@@ -44,6 +43,7 @@ module tb_road;
   lul_cand_write_t                             cand_write;
   logic                                        event_parity;
   logic                                        road_parity;
+  logic                                        road_error;
   logic                                        builder_loss;
   logic                                        builder_busy;
 
@@ -62,19 +62,12 @@ module tb_road;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The builder runs on a gated clock, opened as in the top.
-  lul_clock_gate u_gate (
-      .clk_i        (clk),
-      .enable_i     (event_valid || road_write.valid || builder_busy),
-      .test_enable_i(1'b0),
-      .clk_o        (gated_clk)
-  );
-
   lul_road_builder #(
       .Cfg(LulCfgBarrel)
   ) u_builder (
-      .clk_i             (gated_clk),
+      .clk_i             (clk),
       .rst_ni            (rst_n),
+      .refresh_i         (cycle % 64 == 63),
       .event_valid_i     (event_valid),
       .event_i           (event_data),
       .event_ready_o     (event_ready),
@@ -86,9 +79,12 @@ module tb_road;
       .cand_write_o      (cand_write),
       .event_parity_o    (event_parity),
       .road_parity_o     (road_parity),
-      .loss_o            (builder_loss),
-      .busy_o            (builder_busy)
+      .road_error_o      (road_error),
+      .loss_o            (builder_loss)
   );
+
+  // The gate enable of the builder tells when it is idle.
+  assign builder_busy = u_builder.busy_q;
 
   lul_candidate_queue #(
       .Cfg(LulCfgBarrel)
@@ -252,6 +248,9 @@ module tb_road;
   // Observation
   // ==========================================================================
 
+  int                            poisoned_road = -1;
+  logic             [CrossingWidth-1:0] poisoned_crossing;
+  int                            poisoned_seen;
   int                            seen_event_parity;
   int                            seen_road_parity;
   int                            seen_builder_loss;
@@ -299,7 +298,17 @@ module tb_road;
             expected.records
             ));
         seen_records[road][expected.word] = cand_write.records;
-        if (expected.last) begin
+        // After an upset of the event crossing, the header must fail its
+        // parity whatever crossing it carries.
+        if (expected.last && (poisoned_road >= 0) && (int'(road) >= poisoned_road) &&
+            (expected.header.crossing == poisoned_crossing)) begin
+          check((^cand_write.header) && (cand_write.header.road == expected.header.road) &&
+                (cand_write.header.mask == expected.header.mask) &&
+                (cand_write.header.hit_count == expected.header.hit_count),
+                $sformatf("road %0d header %h after a crossing upset", road, cand_write.header));
+          poisoned_seen++;
+          seen_mask[road] = cand_write.header.mask;
+        end else if (expected.last) begin
           check(cand_write.header == expected.header, $sformatf(
                 "road %0d header: %h, expected %h", road, cand_write.header, expected.header));
           seen_mask[road] = cand_write.header.mask;
@@ -778,6 +787,109 @@ module tb_road;
     check(seen_candidates == baseline + 1, "unused layer parity: candidate missing");
   endtask
 
+  // ==========================================================================
+  // Upsets
+  // ==========================================================================
+
+  // An upset is a bit flip forced into a flop and released at once, so the
+  // flop keeps the wrong value until the design loads it again.
+  logic [1023:0] upset_value;
+  int            upsets_done;
+
+  task automatic flip_road(int road, int bit_index);
+    lul_road_t value;
+    case (road)
+      8: value = u_builder.g_table[8].entry_q;
+      20: value = u_builder.g_table[20].entry_q;
+      default: check(1'b0, $sformatf("flip_road: road %0d has no upset path", road));
+    endcase
+    value[bit_index] = !value[bit_index];
+    upset_value = 1024'(value);
+    case (road)
+      8: begin
+        force u_builder.g_table[8].entry_q = upset_value[$bits(lul_road_t)-1:0];
+        #1 release u_builder.g_table[8].entry_q;
+      end
+      20: begin
+        force u_builder.g_table[20].entry_q = upset_value[$bits(lul_road_t)-1:0];
+        #1 release u_builder.g_table[20].entry_q;
+      end
+      default: ;
+    endcase
+    model_table[road]     = value;
+    committed_table[road] = value;
+  endtask
+
+  // Flip one bit of the crossing or the mask of an event buffer.
+  task automatic flip_event(int buffer, bit in_mask, int bit_index);
+    lul_event_t value;
+    value = (buffer == 0) ? u_builder.event_q[0] : u_builder.event_q[1];
+    if (in_mask) value.mask[bit_index] = !value.mask[bit_index];
+    else value.crossing[bit_index] = !value.crossing[bit_index];
+    upset_value = 1024'(value);
+    if (buffer == 0) begin
+      force u_builder.event_q[0] = upset_value[$bits(lul_event_t)-1:0];
+      #1 release u_builder.event_q[0];
+    end else begin
+      force u_builder.event_q[1] = upset_value[$bits(lul_event_t)-1:0];
+      #1 release u_builder.event_q[1];
+    end
+  endtask
+
+  // One copy of a TMR register is flipped only after a cycle without a load
+  // or refresh, because the register checks that its copies agree right
+  // after one.
+`define LUL_FLIP_COPY(path)                                                      \
+  begin                                                                          \
+    int flip_bit;                                                                \
+    do @(negedge clk); while (path.enable_i || path.refresh_i);                 \
+    @(posedge clk);                                                              \
+    #2;                                                                          \
+    flip_bit    = $urandom_range(0, $bits(path.copy_q) - 1);                     \
+    upset_value = 1024'(path.copy_q);                                            \
+    upset_value[flip_bit] = !upset_value[flip_bit];                              \
+    force path.copy_q = upset_value[$bits(path.copy_q)-1:0];                     \
+    #1 release path.copy_q;                                                      \
+    check((path.copy_q[0] != path.copy_q[1]) || (path.copy_q[1] != path.copy_q[2]), \
+          "upset did not land in a copy");                                       \
+    upsets_done++;                                                               \
+  end
+
+  task automatic flip_tmr_copy(int target);
+    case (target)
+      0: `LUL_FLIP_COPY(u_builder.u_buffers)
+      1: `LUL_FLIP_COPY(u_builder.u_fetch)
+      2: `LUL_FLIP_COPY(u_builder.u_compare)
+      3: `LUL_FLIP_COPY(u_builder.u_scan)
+      4: `LUL_FLIP_COPY(u_builder.u_tally)
+      5: `LUL_FLIP_COPY(u_builder.u_result)
+      6: `LUL_FLIP_COPY(u_builder.u_write)
+      7: `LUL_FLIP_COPY(u_builder.u_emit)
+      8: `LUL_FLIP_COPY(u_builder.u_cand)
+      9: `LUL_FLIP_COPY(u_builder.u_busy)
+      10: `LUL_FLIP_COPY(u_queue.u_busy)
+      11: `LUL_FLIP_COPY(u_queue.u_fill)
+      default: `LUL_FLIP_COPY(u_queue.u_waiting)
+    endcase
+  endtask
+
+  localparam int unsigned TmrTargets = 13;
+
+  bit upsets_on;
+
+  // At most one flipped copy at a time: the next upset waits for a refresh.
+  initial begin : upset_source
+    upsets_on   = 1'b0;
+    upsets_done = 0;
+    forever begin
+      @(posedge clk);
+      if (upsets_on) begin
+        repeat ($urandom_range(65, 160)) @(posedge clk);
+        if (upsets_on) flip_tmr_copy($urandom_range(0, TmrTargets - 1));
+      end
+    end
+  end
+
   // Road entry parity: the road drops out and road_parity_o pulses per scan.
   task automatic test_road_parity();
     lul_road_t  corrupt;
@@ -801,13 +913,187 @@ module tb_road;
     check(seen_candidates == baseline + 2, "road parity: road 8 only expected, twice");
     check(seen_road_parity == 2, "road parity: one pulse per scan expected");
 
+    check(road_error, "road parity: road_error_o low with a corrupt entry");
+
     write_road(7, make_road(90, 0, 1, 1'b1));
     wait_idle("road parity repaired", 1'b1);
+    check(!road_error, "road parity repaired: road_error_o still high");
     baseline = seen_candidates;
     send_queue.push_back(event_in);
     wait_idle("road parity repaired", 1'b1);
     check(seen_candidates == baseline + 2, "road parity repaired: roads 7 and 8 expected");
     check(seen_road_parity == 2, "road parity repaired: no further pulse expected");
+  endtask
+
+  // Removes the expected words of one event, of one road or of all (-1).
+  function automatic int drop_expected(logic [CrossingWidth-1:0] crossing, int road);
+    expected_word_t kept[$];
+    int             removed;
+    removed = 0;
+    foreach (expected_words[i]) begin
+      if ((expected_words[i].header.crossing == crossing) &&
+          ((road < 0) || (int'(expected_words[i].header.road) == road))) begin
+        removed++;
+      end else begin
+        kept.push_back(expected_words[i]);
+      end
+    end
+    expected_words = kept;
+    return removed;
+  endfunction
+
+  // road_error_o follows the table within two cycles, and an entry that fails
+  // its parity is never matched until it is written again.
+  int road_error_rise;
+  int road_error_fall;
+
+  always @(posedge clk) begin
+    if (rst_n && road_error && (road_error_rise < 0)) road_error_rise = cycle;
+    if (rst_n && !road_error && (road_error_fall < 0)) road_error_fall = cycle;
+  end
+
+  task automatic test_road_error();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    lul_road_t  corrupt;
+    int         baseline;
+    int         start;
+    int         crossing;
+    int         removed;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    entries[8]  = make_road(100, 0, 1, 1'b1);
+    entries[20] = make_road(100, 0, 2, 1'b1);
+    write_table(entries);
+    set_cuts(2, 0);
+    wait_idle("road error table", 1'b1);
+    check(!road_error, "road error: road_error_o high with a clean table");
+
+    event_in = empty_event();
+    for (int l = 0; l < 12; l++) place_hit(event_in, l, 100, 1'b0);
+
+    // a corrupt write raises the error until the entry is written again
+    corrupt        = make_road(100, 0, 1, 1'b1);
+    corrupt.parity = !corrupt.parity;
+    road_error_rise = -1;
+    write_road(8, corrupt);
+    while (write_queue.size() != 0) step(1);
+    start = write_accept_cycle;
+    step(3);
+    check((road_error_rise >= 0) && (road_error_rise - start <= 2),
+          $sformatf("road error: rise %0d cycles after the write", road_error_rise - start));
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    wait_idle("road error write", 1'b1);
+    check(seen_candidates == baseline + 1, "road error write: road 20 only expected");
+    step(200);
+    check(road_error, "road error write: road_error_o fell without a write");
+    road_error_fall = -1;
+    write_road(8, make_road(100, 0, 1, 1'b1));
+    while (write_queue.size() != 0) step(1);
+    start = write_accept_cycle;
+    step(3);
+    check((road_error_fall >= 0) && (road_error_fall - start <= 2),
+          $sformatf("road error: fall %0d cycles after the rewrite", road_error_fall - start));
+
+    // an upset while the builder is idle, with its clock gate closed
+    step(20);
+    check(!builder_busy, "road error upset: builder not idle");
+    road_error_rise = -1;
+    start = cycle;
+    flip_road(8, 3);
+    step(3);
+    check((road_error_rise >= 0) && (road_error_rise - start <= 2),
+          $sformatf("road error upset: rise %0d cycles after the upset", road_error_rise - start));
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    wait_idle("road error upset", 1'b1);
+    check(seen_candidates == baseline + 1, "road error upset: road 20 only expected");
+    check(road_error, "road error upset: road_error_o fell without a write");
+    write_road(8, make_road(100, 0, 1, 1'b1));
+    wait_idle("road error upset repaired", 1'b1);
+    check(!road_error, "road error upset repaired: road_error_o still high");
+
+    // an upset of road 20 while road 8 of the same event is written out
+    crossing = int'(event_in.crossing);
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 8) &&
+             (u_builder.write_q.word == 2))) begin
+      step(1);
+    end
+    flip_road(20, 12);
+    removed = drop_expected(CrossingWidth'(crossing), 20);
+    check(removed == RecordWords, $sformatf("road error: %0d words removed", removed));
+    expected_candidates--;
+    baseline = seen_candidates;
+    wait_idle("road error mid write-out", 1'b1);
+    check(seen_candidates == baseline + 1, "road error mid write-out: road 8 only expected");
+    write_road(20, make_road(100, 0, 2, 1'b1));
+    wait_idle("road error mid write-out repaired", 1'b1);
+    check(!road_error, "road error mid write-out repaired: road_error_o still high");
+  endtask
+
+  // The crossing and mask of a buffered event carry parity. An upset found by
+  // the scan discards the event, one found by the write-out poisons the
+  // header parity of the candidates still to be written.
+  task automatic test_event_header();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         baseline;
+    int         removed;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    entries[8]  = make_road(100, 0, 1, 1'b1);
+    entries[20] = make_road(100, 0, 2, 1'b1);
+    entries[33] = make_road(101, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(2, 0);
+    wait_idle("event header table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < 12; l++) place_hit(event_in, l, 100, 1'b0);
+
+    // mask bit flipped during the scan
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 3))) step(1);
+    flip_event(u_builder.fetch_q.buffer, 1'b1, 30);
+    removed = drop_expected(event_in.crossing, -1);
+    check(removed == 3 * RecordWords, $sformatf("event header: %0d words removed", removed));
+    expected_candidates -= 3;
+    expected_event_parity++;
+    wait_idle("event header scan", 1'b1);
+    check(seen_candidates == baseline, "event header scan: event not discarded");
+
+    // crossing bit flipped while road 20, the second candidate, is written
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 20) &&
+             (u_builder.write_q.word == 5))) begin
+      step(1);
+    end
+    flip_event(u_builder.write_q.buffer, 1'b0, 7);
+    poisoned_crossing = event_in.crossing;
+    poisoned_road     = 20;
+    poisoned_seen     = 0;
+    wait_idle("event header write-out", 1'b1);
+    poisoned_road = -1;
+    check(seen_candidates == baseline + 3, "event header write-out: three candidates expected");
+    check(poisoned_seen == 2, $sformatf("event header write-out: %0d poisoned headers, 2 expected",
+                                        poisoned_seen));
+  endtask
+
+  // One flipped copy of any control register of the builder or the pool is
+  // outvoted and changes nothing at the outputs.
+  task automatic test_tmr_upsets(int batches, int events_per_batch);
+    upsets_done = 0;
+    upsets_on   = 1'b1;
+    test_random(batches, events_per_batch);
+    upsets_on = 1'b0;
+    step(200);
+    $display("tmr upsets: %0d copies flipped", upsets_done);
+    check(upsets_done >= 20, $sformatf("tmr upsets: only %0d upsets made", upsets_done));
   endtask
 
   // A table write offered during a scan waits until that event is written out.
@@ -1075,10 +1361,13 @@ module tb_road;
     test_shared_hit();
     test_record_parity();
     test_road_parity();
+    test_road_error();
+    test_event_header();
     test_write_during_scan();
     test_back_to_back();
     test_pool();
     test_random(12, 40);
+    test_tmr_upsets(6, 40);
 
     check(expected_words.size() == 0, "expected words left over");
     $display("candidates %0d, overflows %0d, stalls %0d", seen_candidates, seen_overflow,
