@@ -71,8 +71,60 @@ The road builder has two event buffers. One is scanned while the candidates of
 the other are written out, so the aligner stalls only when both are busy. A scan
 takes 8 cycles with 4 layers of all 64 roads a cycle. The window test
 ``|16 straw - (16 base + slope x layer)| <= 16 half-width`` needs only adds and
-compares. A road-table entry arrives whole from the register file and is written
-only between scans.
+compares. Each road keeps slope x 4 x group in a register that steps with the
+fetch, so the compare of layer 4 x group + k adds only the straw, this register
+and slope x k. A road-table entry arrives whole from the register file and is
+written only between scans.
+
+The write-out recomputes the matched layers of each passing road, four a cycle,
+so the scan counters are free for the next event. The window bounds of the four
+layers are loaded from the entry with the first word and move by 4 x slope a
+word. The first passing road and whether another remains are found at the tally
+and one word after each road is taken, so the write-out takes them from
+registers. The hit count of the header is the population count of its mask.
+
+The buffer states, the valid bits, counters and selectors of every stage, the
+pass and pending masks and the sampled cuts are held in ``lul_tmr_reg``. The
+road table, the event buffers and the pipeline data sit behind a coarse clock
+gate that opens on an event, a table write or the busy flop. The TMR registers
+are kept on the free clock, because the three copies would otherwise share the
+gate, and their refresh then runs while the gate is closed. The cost is 198
+control bits in three copies, 594 flops, clocked every cycle.
+
+Parity is kept on the event buffers, the road table and everything the builder
+sends, with the outcomes of the following table.
+
+=========================  ====================================  ============================================
+Data                       Checked                               Outcome of a failure
+=========================  ====================================  ============================================
+Hit in an event buffer     every scan cycle, for its group       event discarded, ``event_parity_o``, ``loss_o``
+Crossing and mask bits     every scan cycle                      event discarded, ``event_parity_o``, ``loss_o``
+Crossing and mask bits     every write-out word                  header parity made wrong, road aborted with
+                                                                 the input error in the sequencer
+Road-table entry           continuously                          entry never matched, ``road_error_o`` high
+                                                                 until the entry is written again
+=========================  ====================================  ============================================
+
+A record's parity is carried over from its hit's parity and not regenerated. The
+header parity is assembled from carried bits as well: the crossing's bit from
+the event buffer, the road's from the voted road register and the mask's from a
+bit accumulated beside the mask. An upset of the write-out registers that hold
+these fields therefore fails the header check in the sequencer. When a header
+check of the event fails during the write-out, the parity is instead made wrong
+for the fields as sent, because a flipped carried bit would cancel an error that
+also lies in the crossing.
+
+A road-table entry that fails its parity is skipped by the compare, removed from
+the pass mask at the tally and not written out if it fails by the first word of
+its write-out. ``road_error_o`` is the OR of the entry checks, taken straight
+from the table flops, so it follows an upset at once, also while the
+clock gate is closed. ``road_parity_o`` pulses once for every event scanned
+while an entry fails.
+
+The per-road hit and high-threshold counters, the per-road shift registers, the
+write-out window bounds and the straws, high-threshold bits and mask bits of the
+group being compared or written out have no protection. An upset there changes
+the layers of one candidate without a flag.
 
 2.3 Candidate pool
 ------------------
@@ -82,6 +134,20 @@ word and 8 words per entry, are in a ``lul_ram_1r1w`` of 128 x 52 bits, which ma
 to two SG13G2 two-port macros. An ordered list of waiting entry numbers gives the
 start order. An entry is freed when its road retires, whether it was scored or
 aborted, because the two slots retire out of order.
+
+The busy bits, the entry being filled and the waiting list are held in
+``lul_tmr_reg``. The waiting list holds 16 entry numbers and a count, with the
+head at position 0. A pop moves every entry down by one, and an acceptance is
+written behind the last entry that stays, so the head needs no read pointer.
+Headers and records carry the parity made by the road builder and are checked
+by the sequencer where it reads them. A failed header retires the road at once
+with the input error, and a failed record aborts it.
+
+The macro's read data arrives late in the cycle, so the sequencer registers the
+record it selects before the parity check and the slot logic see it. The first
+step of every road waits one cycle more for this, while later records are
+fetched during the step before. The read tags of both stages are held in
+``lul_tmr_reg``.
 
 3. Engine
 =========
