@@ -5,29 +5,36 @@
 module lul_param_store
   import lul_pkg::*;
 #(
-    parameter  lul_cfg_t    Cfg    = LulCfgBarrel,
-    localparam int unsigned Copies = Cfg.copies
+    parameter  lul_cfg_t    Cfg         = LulCfgBarrel,
+    parameter  type         fetch_req_t = lul_fetch_req_t,
+    parameter  type         fetch_rsp_t = lul_fetch_rsp_t,
+    parameter  type         param_req_t = lul_param_req_t,
+    parameter  type         param_rsp_t = lul_param_rsp_t,
+    localparam int unsigned Copies      = Cfg.copies
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        refresh_i,
-    input  lul_fetch_req_t [Copies-1:0] fetch_i,
-    output lul_fetch_rsp_t [Copies-1:0] fetch_o,
-    input  lul_param_req_t              host_req_i,
-    output lul_param_rsp_t              host_rsp_o,
-    input  logic                        reload_i,
-    input  logic           [      15:0] crc_expected_i,
-    input  logic           [ Slots-1:0] slot_busy_i,
-    input  logic           [ Slots-1:0] slot_bank_i,
-    output logic                        bank_active_o,
-    output logic                        bank_valid_o,
-    output logic                        checking_o,
-    output logic                        shadow_held_o,
-    output logic                        reload_done_o,
-    output logic                        reload_failed_o,
-    output logic                        write_refused_o,
-    output logic                        fetch_single_o,
-    output logic                        fetch_double_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    refresh_i,
+    input  fetch_req_t [Copies-1:0] fetch_i,
+    output fetch_rsp_t [Copies-1:0] fetch_o,
+    input  param_req_t              host_req_i,
+    output param_rsp_t              host_rsp_o,
+    input  logic                    reload_i,
+    input  logic       [      15:0] crc_expected_i,
+    input  logic       [       7:0] scrub_interval_i,
+    input  logic       [ Slots-1:0] slot_busy_i,
+    input  logic       [ Slots-1:0] slot_bank_i,
+    output logic                    bank_active_o,
+    output logic                    bank_valid_o,
+    output logic                    checking_o,
+    output logic                    shadow_held_o,
+    output logic                    reload_done_o,
+    output logic                    reload_failed_o,
+    output logic                    write_refused_o,
+    output logic                    fetch_single_o,
+    output logic                    fetch_double_o,
+    output logic                    scrub_corrected_o,
+    output logic                    scrub_double_o
 );
 
   localparam int unsigned Banks = 2;
@@ -93,6 +100,14 @@ module lul_param_store
   // Word port: arbiter, multiplexer and decoder
   // ==========================================================================
 
+  typedef struct packed {
+    logic       checking;
+    logic       issue;
+    word_addr_t word;
+  } check_state_t;
+
+  check_state_t check_q;
+
   logic       [   Ports-1:0] port_request;
   logic       [   Ports-1:0] port_grant;
   word_addr_t                port_word;
@@ -105,11 +120,8 @@ module lul_param_store
   // verilator lint_on UNUSEDSIGNAL
   logic                      port_double;
 
-  logic                      check_issue_q;
-  word_addr_t                check_word_q;
-
   assign port_request[PortHost]  = host_req_i.valid;
-  assign port_request[PortCheck] = check_issue_q;
+  assign port_request[PortCheck] = check_q.issue;
   assign port_grant              = port_request & (~port_request + 1'b1);
 
   always_comb begin
@@ -118,7 +130,7 @@ module lul_param_store
     if (port_grant[PortHost]) begin
       port_word = host_req_i.addr[ParamAddrWidth-1:ByteWidth];
     end else if (port_grant[PortCheck]) begin
-      port_word = check_word_q;
+      port_word = check_q.word;
     end
   end
 
@@ -195,7 +207,7 @@ module lul_param_store
   logic                 host_refused;
   logic                 host_commit;
   logic  [DataBits-1:0] merged_data;
-  code_t                write_data;
+  code_t                host_code;
 
   assign host_refused = host_write_q & (host_refuse_q | checking_o | shadow_held);
   assign host_commit  = host_result & host_write_q & ~host_refused;
@@ -209,20 +221,11 @@ module lul_param_store
       .DataWidth(DataBits)
   ) u_write_enc (
       .data_i(merged_data),
-      .code_o(write_data)
+      .code_o(host_code)
   );
 
-  logic [Banks-1:0][BankWords-1:0] write_enable;
-
-  always_comb begin
-    write_enable = '0;
-    if (host_commit && (port_word_q < WordAddrWidth'(BankWords))) begin
-      write_enable[host_bank_q][port_word_q] = 1'b1;
-    end
-  end
-
-  lul_param_rsp_t host_rsp_q;
-  logic           write_refused_q;
+  param_rsp_t host_rsp_q;
+  logic       write_refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,8 +243,145 @@ module lul_param_store
   assign write_refused_o = write_refused_q;
 
   // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [7:0] timer;       // cycles since the last read
+    logic       read_bank;
+    word_addr_t read_word;
+    logic       pending;     // a corrected word waits for its write-back
+    logic       write_bank;
+    word_addr_t write_word;
+  } scrub_state_t;
+
+  scrub_state_t scrub_q;
+  scrub_state_t scrub_d;
+  logic         scrub_load;
+
+  // own multiplexer, decoder and encoder, read every cycle
+  code_t                scrub_code;
+  logic  [DataBits-1:0] scrub_data;
+  logic                 scrub_single;
+  logic                 scrub_double;
+  code_t                scrub_corrected;
+
+  assign scrub_code = (scrub_q.read_word < WordAddrWidth'(BankWords))
+                    ? bank_q[scrub_q.read_bank][scrub_q.read_word] : '0;
+
+  lul_secded_dec #(
+      .DataWidth(DataBits)
+  ) u_scrub_dec (
+      .code_i  (scrub_code),
+      .data_o  (scrub_data),
+      .single_o(scrub_single),
+      .double_o(scrub_double)
+  );
+
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_scrub_enc (
+      .data_i(scrub_data),
+      .code_o(scrub_corrected)
+  );
+
+  // schedule and write-back
+  logic scrub_on;
+  logic scrub_due;
+  logic scrub_read;
+  logic scrub_write;
+  logic scrub_stall;
+  logic host_hits_read;
+  logic host_hits_write;
+
+  assign scrub_on  = (scrub_interval_i != '0);
+  assign scrub_due = scrub_on && (scrub_q.timer >= scrub_interval_i - 8'd1);
+
+  assign host_hits_read  = host_commit && (host_bank_q == scrub_q.read_bank)
+                         && (port_word_q == scrub_q.read_word);
+  assign host_hits_write = host_commit && (host_bank_q == scrub_q.write_bank)
+                         && (port_word_q == scrub_q.write_word);
+
+  // The banks have one write port. A write-back waits while the host writes
+  // another word, and is dropped when the host writes the same word, because
+  // the host's word was merged from corrected data and holds a newer byte.
+  assign scrub_stall = scrub_q.pending & host_commit & ~host_hits_write;
+  assign scrub_write = scrub_q.pending & ~host_commit;
+  assign scrub_read  = scrub_due & ~scrub_stall;
+
+  always_comb begin
+    scrub_d = scrub_q;
+
+    if (scrub_q.pending && !scrub_stall) scrub_d.pending = 1'b0;
+
+    if (!scrub_on) begin
+      scrub_d.timer = '0;
+    end else if (scrub_read) begin
+      scrub_d.timer = '0;
+    end else if (!scrub_due) begin
+      scrub_d.timer = scrub_q.timer + 8'd1;
+    end
+
+    if (scrub_read) begin
+      if (scrub_q.read_word == WordAddrWidth'(LastWord)) begin
+        scrub_d.read_word = '0;
+        scrub_d.read_bank = ~scrub_q.read_bank;
+      end else begin
+        scrub_d.read_word = scrub_q.read_word + 1'b1;
+      end
+      if (scrub_single && !host_hits_read) begin
+        scrub_d.pending    = 1'b1;
+        scrub_d.write_bank = scrub_q.read_bank;
+        scrub_d.write_word = scrub_q.read_word;
+      end
+    end
+  end
+
+  assign scrub_load = scrub_on | scrub_q.pending | (scrub_q.timer != '0);
+
+  lul_tmr_reg #(
+      .T         (scrub_state_t),
+      .ResetValue('0)
+  ) u_scrub_state (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (scrub_load),
+      .refresh_i(refresh_i),
+      .d_i      (scrub_d),
+      .q_o      (scrub_q)
+  );
+
+  // The corrected word is held as a code word, so an upset of this register
+  // writes back a single-bit error that the next read corrects, never a
+  // different valid word. Its address is held in the voted state.
+  code_t scrub_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_read && scrub_single) scrub_code_q <= scrub_corrected;
+  end
+
+  // ==========================================================================
   // Parameter words
   // ==========================================================================
+
+  logic  [Banks-1:0][BankWords-1:0] host_enable;
+  logic  [Banks-1:0][BankWords-1:0] scrub_enable;
+  logic  [Banks-1:0][BankWords-1:0] write_enable;
+  code_t                            write_data;
+
+  always_comb begin
+    host_enable  = '0;
+    scrub_enable = '0;
+    if (host_commit && (port_word_q < WordAddrWidth'(BankWords))) begin
+      host_enable[host_bank_q][port_word_q] = 1'b1;
+    end
+    if (scrub_write && (scrub_q.write_word < WordAddrWidth'(BankWords))) begin
+      scrub_enable[scrub_q.write_bank][scrub_q.write_word] = 1'b1;
+    end
+  end
+
+  assign write_enable = host_enable | scrub_enable;
+  assign write_data   = host_commit ? host_code : scrub_code_q;
 
   // Each bank is clocked through one coarse gate that opens for any write to
   // it, and every word keeps its value through its own hold multiplexer. A
@@ -275,19 +415,20 @@ module lul_param_store
   // Reload check
   // ==========================================================================
 
-  logic        checking_q;
-  logic [15:0] crc_q;
-  logic [15:0] crc_next;
-  logic [15:0] crc_expected_q;
-  logic        check_double_q;
-  logic        reload_start;
-  logic        reload_refused;
-  logic        check_last;
-  logic        check_pass;
-  logic        check_fail;
+  check_state_t check_d;
+  logic         check_load;
+  logic  [15:0] crc_q;
+  logic  [15:0] crc_next;
+  logic  [15:0] crc_expected_q;
+  logic         check_double_q;
+  logic         reload_start;
+  logic         reload_refused;
+  logic         check_last;
+  logic         check_pass;
+  logic         check_fail;
 
-  assign reload_start   = reload_i & ~checking_q & ~shadow_held;
-  assign reload_refused = reload_i & (checking_q | shadow_held);
+  assign reload_start   = reload_i & ~check_q.checking & ~shadow_held;
+  assign reload_refused = reload_i & (check_q.checking | shadow_held);
 
   lul_crc16 u_crc16 (
       .crc_i (crc_q),
@@ -299,25 +440,40 @@ module lul_param_store
   assign check_pass = check_last && (crc_next == crc_expected_q) && !check_double_q && !port_double_q;
   assign check_fail = check_last && !check_pass;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checking_q     <= 1'b0;
-      check_issue_q  <= 1'b0;
-      check_word_q   <= '0;
-      crc_expected_q <= '0;
-    end else if (reload_start) begin
-      checking_q     <= 1'b1;
-      check_issue_q  <= 1'b1;
-      check_word_q   <= '0;
-      crc_expected_q <= crc_expected_i;
+  always_comb begin
+    check_d = check_q;
+    if (reload_start) begin
+      check_d = '{checking: 1'b1, issue: 1'b1, word: '0};
     end else begin
       if (port_grant[PortCheck]) begin
-        check_issue_q <= (check_word_q != WordAddrWidth'(LastWord));
-        check_word_q  <= check_word_q + 1'b1;
+        check_d.issue = (check_q.word != WordAddrWidth'(LastWord));
+        check_d.word  = check_q.word + 1'b1;
       end
-      if (check_last) begin
-        checking_q <= 1'b0;
-      end
+      if (check_last) check_d.checking = 1'b0;
+    end
+  end
+
+  assign check_load = reload_start | port_grant[PortCheck] | check_last;
+
+  lul_tmr_reg #(
+      .T         (check_state_t),
+      .ResetValue('0)
+  ) u_check_state (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (check_load),
+      .refresh_i(refresh_i),
+      .d_i      (check_d),
+      .q_o      (check_q)
+  );
+
+  // The CRC, its expected value and the error flag are plain flops. An upset
+  // there can only fail a check, which the host repeats.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_expected_q <= '0;
+    end else if (reload_start) begin
+      crc_expected_q <= crc_expected_i;
     end
   end
 
@@ -335,7 +491,7 @@ module lul_param_store
     end
   end
 
-  assign checking_o = checking_q;
+  assign checking_o = check_q.checking;
 
   // ==========================================================================
   // Bank pointer
@@ -387,6 +543,8 @@ module lul_param_store
   logic fetch_double_q;
   logic fetch_single_any;
   logic fetch_double_any;
+  logic scrub_corrected_q;
+  logic scrub_double_q;
 
   always_comb begin
     fetch_single_any = 1'b0;
@@ -417,10 +575,23 @@ module lul_param_store
     end
   end
 
-  assign reload_done_o   = reload_done_q;
-  assign reload_failed_o = reload_failed_q;
-  assign fetch_single_o  = fetch_single_q;
-  assign fetch_double_o  = fetch_double_q;
+  // counted at the read, also when the write-back is dropped later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_corrected_q <= 1'b0;
+      scrub_double_q    <= 1'b0;
+    end else if (scrub_corrected_q || scrub_double_q || scrub_read) begin
+      scrub_corrected_q <= scrub_read & scrub_single;
+      scrub_double_q    <= scrub_read & scrub_double;
+    end
+  end
+
+  assign reload_done_o     = reload_done_q;
+  assign reload_failed_o   = reload_failed_q;
+  assign fetch_single_o    = fetch_single_q;
+  assign fetch_double_o    = fetch_double_q;
+  assign scrub_corrected_o = scrub_corrected_q;
+  assign scrub_double_o    = scrub_double_q;
 
   // ==========================================================================
   // Assertions
@@ -435,8 +606,8 @@ module lul_param_store
   else $error("lul_param_store: host request while the previous one is in flight");
 
   // host writes reach the shadow bank only
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|write_enable[bank_active]))
-  else $error("lul_param_store: write to the active bank");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|host_enable[bank_active]))
+  else $error("lul_param_store: host write to the active bank");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_enable))
   else $error("lul_param_store: more than one word written");
@@ -445,7 +616,7 @@ module lul_param_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
       bank_active
   ) |-> $past(
-      checking_q && check_pass
+      check_q.checking && check_pass
   ))
   else $error("lul_param_store: bank pointer moved outside a check");
 
@@ -458,6 +629,31 @@ module lul_param_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(reload_done_q && reload_failed_q))
   else $error("lul_param_store: reload both done and failed");
+
+  // scrubber: addresses in range, a write-back flips exactly the corrected bit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (scrub_q.read_word < WordAddrWidth'(BankWords))
+                   && (scrub_q.write_word < WordAddrWidth'(BankWords)))
+  else $error("lul_param_store: scrubber address past the bank");
+
+  code_t scrub_flip;
+
+  assign scrub_flip = bank_q[scrub_q.write_bank][scrub_q.write_word] ^ scrub_code_q;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_write |-> $onehot(scrub_flip))
+  else $error("lul_param_store: scrubber write-back changes more than the corrected bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read && scrub_single |=>
+                   scrub_q.pending || $past(host_hits_read))
+  else $error("lul_param_store: corrected word without a write-back");
+
+  // a write-back waits only behind a host write of another word
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_q.pending && !scrub_read |=>
+                   !scrub_q.pending || $past(scrub_stall))
+  else $error("lul_param_store: scrubber write-back neither done nor dropped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(scrub_write && host_commit))
+  else $error("lul_param_store: scrubber and host write in the same cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -247,30 +247,39 @@ module lul_top
   logic                        write_refused;
   logic                        fetch_single;
   logic                        fetch_double;
+  logic                        scrub_corrected;
+  logic                        scrub_double;
 
   lul_param_store #(
-    .Cfg(Cfg)
+    .Cfg        (Cfg),
+    .fetch_req_t(lul_fetch_req_t),
+    .fetch_rsp_t(lul_fetch_rsp_t),
+    .param_req_t(lul_param_req_t),
+    .param_rsp_t(lul_param_rsp_t)
   ) u_param_store (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .refresh_i      (refresh),
-    .fetch_i        (fetch_req),
-    .fetch_o        (fetch_rsp),
-    .host_req_i     (param_req),
-    .host_rsp_o     (param_rsp),
-    .reload_i       (reload),
-    .crc_expected_i (config_q.crc_expected),
-    .slot_busy_i    (slot_busy),
-    .slot_bank_i    (slot_bank),
-    .bank_active_o  (bank_active),
-    .bank_valid_o   (bank_valid),
-    .checking_o     (checking),
-    .shadow_held_o  (shadow_held),
-    .reload_done_o  (reload_done),
-    .reload_failed_o(reload_failed),
-    .write_refused_o(write_refused),
-    .fetch_single_o (fetch_single),
-    .fetch_double_o (fetch_double)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .refresh_i        (refresh),
+    .fetch_i          (fetch_req),
+    .fetch_o          (fetch_rsp),
+    .host_req_i       (param_req),
+    .host_rsp_o       (param_rsp),
+    .reload_i         (reload),
+    .crc_expected_i   (config_q.crc_expected),
+    .scrub_interval_i (config_q.scrub_interval),
+    .slot_busy_i      (slot_busy),
+    .slot_bank_i      (slot_bank),
+    .bank_active_o    (bank_active),
+    .bank_valid_o     (bank_valid),
+    .checking_o       (checking),
+    .shadow_held_o    (shadow_held),
+    .reload_done_o    (reload_done),
+    .reload_failed_o  (reload_failed),
+    .write_refused_o  (write_refused),
+    .fetch_single_o   (fetch_single),
+    .fetch_double_o   (fetch_double),
+    .scrub_corrected_o(scrub_corrected),
+    .scrub_double_o   (scrub_double)
   );
 
   // ==========================================================================
@@ -411,6 +420,8 @@ module lul_top
     status.uncorrectable    = retire.valid & retire_ready & retire.uncorrectable;
     status.param_double     = fetch_double;
     status.param_single     = fetch_single;
+    status.scrub_corrected  = scrub_corrected;
+    status.scrub_double     = scrub_double;
     status.input_error      = input_error;
     status.decision_sent    = decision_sent;
     status.reload_done      = reload_done;

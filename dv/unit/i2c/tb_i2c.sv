@@ -99,6 +99,8 @@ module tb_i2c;
   logic                             write_refused;
   logic                             fetch_single;
   logic                             fetch_double;
+  logic                             scrub_corrected;
+  logic                             scrub_double;
   lul_fetch_rsp_t  [Cfg.copies-1:0] fetch_rsp;
 
   lul_i2c_target u_target (
@@ -143,6 +145,7 @@ module tb_i2c;
       .host_rsp_o     (param_rsp),
       .reload_i       (reload),
       .crc_expected_i (config_q.crc_expected),
+      .scrub_interval_i(config_q.scrub_interval),
       .slot_busy_i    (slot_busy),
       .slot_bank_i    (slot_bank),
       .bank_active_o  (bank_active),
@@ -153,7 +156,9 @@ module tb_i2c;
       .reload_failed_o(reload_failed),
       .write_refused_o(write_refused),
       .fetch_single_o (fetch_single),
-      .fetch_double_o (fetch_double)
+      .fetch_double_o (fetch_double),
+      .scrub_corrected_o(scrub_corrected),
+      .scrub_double_o (scrub_double)
   );
 
   // An increment of DECISIONS in the cycle of a CLEAR write, or one cycle later.

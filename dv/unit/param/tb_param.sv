@@ -34,11 +34,18 @@ module tb_param;
   logic                        write_refused;
   logic                        fetch_single;
   logic                        fetch_double;
+  logic           [       7:0] scrub_interval = 8'd1;
+  logic                        scrub_corrected;
+  logic                        scrub_double;
 
   always #5 clk = ~clk;
 
   lul_param_store #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .fetch_req_t(lul_fetch_req_t),
+      .fetch_rsp_t(lul_fetch_rsp_t),
+      .param_req_t(lul_param_req_t),
+      .param_rsp_t(lul_param_rsp_t)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -49,6 +56,7 @@ module tb_param;
       .host_rsp_o     (host_rsp),
       .reload_i       (reload),
       .crc_expected_i (crc_expected),
+      .scrub_interval_i(scrub_interval),
       .slot_busy_i    (slot_busy),
       .slot_bank_i    (slot_bank),
       .bank_active_o  (bank_active),
@@ -59,7 +67,9 @@ module tb_param;
       .reload_failed_o(reload_failed),
       .write_refused_o(write_refused),
       .fetch_single_o (fetch_single),
-      .fetch_double_o (fetch_double)
+      .fetch_double_o (fetch_double),
+      .scrub_corrected_o(scrub_corrected),
+      .scrub_double_o (scrub_double)
   );
 
   // refresh strobe as in the top
@@ -68,6 +78,21 @@ module tb_param;
   always @(posedge clk) begin
     refresh_count <= (refresh_count == Cfg.refresh_period - 1) ? 0 : refresh_count + 1;
     refresh       <= (refresh_count == Cfg.refresh_period - 1);
+  end
+
+  // scrubber pulses and write-backs, and the cycle of every read
+  int unsigned scrub_corrected_count = 0;
+  int unsigned scrub_double_count = 0;
+  int unsigned scrub_write_count = 0;
+  longint      cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      scrub_corrected_count += scrub_corrected;
+      scrub_double_count    += scrub_double;
+      scrub_write_count     += dut.scrub_write;
+    end
   end
 
   // ==========================================================================
@@ -127,7 +152,10 @@ module tb_param;
     repeat (count) @(negedge clk);
   endtask
 
-  // One host byte access. Returns the response, checks its latency.
+  // One host byte access. Returns the response, checks that its latency never
+  // changes, whatever the scrubber does.
+  int host_latency = -1;
+
   task automatic host_access(input logic write, input int unsigned addr, input logic [7:0] wdata,
                              output logic [7:0] rdata, output logic refused);
     int unsigned waited = 0;
@@ -139,6 +167,9 @@ module tb_param;
       waited++;
     end
     check(host_rsp.valid, $sformatf("no host response to address %0d", addr));
+    if (host_latency < 0) host_latency = waited;
+    check(waited == host_latency, $sformatf(
+          "host response after %0d cycles, previously after %0d", waited, host_latency));
     rdata   = host_rsp.rdata;
     refused = host_rsp.refused;
     check(write_refused == (host_rsp.valid && host_rsp.refused),
@@ -495,6 +526,217 @@ module tb_param;
   endtask
 
   // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  // Upsets are deposited into the word, so the design can write it again.
+  task automatic deposit(logic bank, int unsigned word, logic [CodeBits-1:0] code);
+    dut.bank_q[bank][word] = code;
+  endtask
+
+  function automatic int unsigned sweep_cycles();
+    return 2 * BankWords * scrub_interval;
+  endfunction
+
+  // Waits for the negedge of the cycle in which the scrubber reads the word.
+  task automatic wait_scrub_read(logic bank, int unsigned word, string what);
+    int unsigned waited = 0;
+    while (!(dut.scrub_read && dut.scrub_q.read_bank == bank && dut.scrub_q.read_word == word)
+           && waited <= sweep_cycles() + 4) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited <= sweep_cycles(), $sformatf("%s: word %0d of bank %0d not read in %0d cycles",
+                                              what, word, bank, waited));
+  endtask
+
+  // Words are read one every SCRUB cycles, 0 to 57 of bank 0, then of bank 1.
+  task automatic test_scrub_walk();
+    longint      last;
+    int unsigned bad_gap = 0;
+    int unsigned bad_order = 0;
+    logic        bank;
+    int unsigned word;
+    int unsigned reads;
+    int unsigned start_count;
+
+    scrub_interval = 8'd5;
+    cycles(8);
+    while (!dut.scrub_read) @(negedge clk);
+    last = cycle;
+    bank = dut.scrub_q.read_bank;
+    word = dut.scrub_q.read_word;
+    for (int i = 0; i < 2 * BankWords + 3; i++) begin
+      @(negedge clk);
+      while (!dut.scrub_read) @(negedge clk);
+      if (cycle - last != 5) bad_gap++;
+      last = cycle;
+      if (word == BankWords - 1) begin
+        word = 0;
+        bank = !bank;
+      end else begin
+        word++;
+      end
+      if (dut.scrub_q.read_bank != bank || dut.scrub_q.read_word != word) bad_order++;
+    end
+    check(bad_gap == 0, $sformatf("scrubber reads %0d times not 5 cycles apart", bad_gap));
+    check(bad_order == 0, $sformatf("scrubber reads %0d words out of order", bad_order));
+
+    // SCRUB = 0 stops the scrubber
+    scrub_interval = 8'd0;
+    reads = 0;
+    for (int i = 0; i < 1000; i++) begin
+      @(negedge clk);
+      reads += dut.scrub_read;
+    end
+    check(reads == 0, $sformatf("%0d scrubber reads with SCRUB = 0", reads));
+
+    // an error stays while stopped and is corrected once restarted
+    start_count = scrub_corrected_count;
+    word = 33;
+    bank = model_active;
+    begin
+      logic [CodeBits-1:0] stored = dut.bank_q[bank][word];
+      deposit(bank, word, stored ^ (CodeBits'(1) << 9));
+      cycles(600);
+      check(dut.bank_q[bank][word] == (stored ^ (CodeBits'(1) << 9)), "error kept with SCRUB = 0");
+      check(scrub_corrected_count == start_count, "SCRUB_CORRECTED pulse with SCRUB = 0");
+      scrub_interval = 8'd2;
+      wait_scrub_read(bank, word, "restart");
+      cycles(2);
+      check(dut.bank_q[bank][word] == stored, "error corrected after a restart");
+      check(scrub_corrected_count == start_count + 1, "one SCRUB_CORRECTED pulse after a restart");
+    end
+  endtask
+
+  // One single-bit error in each bank, in the data and in the check bits.
+  task automatic test_scrub_single();
+    logic        [CodeBits-1:0] stored;
+    logic                       bank;
+    int unsigned                word;
+    int unsigned                bit_index;
+    int unsigned                corrected_before;
+    int unsigned                double_before;
+    int unsigned                writes_before;
+
+    scrub_interval = 8'd3;
+    for (int i = 0; i < 4; i++) begin
+      bank = i[0];
+      word = $urandom_range(BankWords - 1);
+      bit_index = (i < 2) ? $urandom_range(DataBits - 1) : DataBits + $urandom_range(7);
+      stored = dut.bank_q[bank][word];
+      corrected_before = scrub_corrected_count;
+      double_before = scrub_double_count;
+      writes_before = scrub_write_count;
+      @(negedge clk);
+      deposit(bank, word, stored ^ (CodeBits'(1) << bit_index));
+      wait_scrub_read(bank, word, "single-bit error");
+      @(negedge clk);
+      check(dut.bank_q[bank][word] == (stored ^ (CodeBits'(1) << bit_index)),
+            "single-bit error still in place in the read cycle");
+      @(negedge clk);
+      check(dut.bank_q[bank][word] == stored, $sformatf(
+            "bank %0d word %0d bit %0d written back corrected in the cycle after the read",
+            bank, word, bit_index));
+      cycles(2);
+      check(scrub_corrected_count == corrected_before + 1 && scrub_double_count == double_before,
+            $sformatf("single-bit error: %0d corrected and %0d double pulses",
+                      scrub_corrected_count - corrected_before,
+                      scrub_double_count - double_before));
+      check(scrub_write_count == writes_before + 1, "one write-back");
+      check_fetch(0, bank, word / RowWords, 1'b0, 1'b0, "row after a scrubber write-back");
+    end
+  endtask
+
+  // A double-bit error is counted on every pass and left in place.
+  task automatic test_scrub_double();
+    logic        [CodeBits-1:0] stored;
+    logic        [CodeBits-1:0] broken;
+    logic                       bank;
+    int unsigned                word;
+    int unsigned                corrected_before;
+    int unsigned                double_before;
+    int unsigned                writes_before;
+
+    scrub_interval = 8'd2;
+    bank = model_active;
+    word = 50;
+    stored = dut.bank_q[bank][word];
+    broken = stored ^ (CodeBits'(1) << 3) ^ (CodeBits'(1) << 60);
+    corrected_before = scrub_corrected_count;
+    double_before = scrub_double_count;
+    writes_before = scrub_write_count;
+    @(negedge clk);
+    deposit(bank, word, broken);
+    for (int pass = 0; pass < 2; pass++) begin
+      wait_scrub_read(bank, word, "double-bit error");
+      cycles(3);
+      check(scrub_double_count == double_before + pass + 1, $sformatf(
+            "double-bit error pass %0d: %0d SCRUB_DOUBLE pulses", pass,
+            scrub_double_count - double_before));
+      check(dut.bank_q[bank][word] == broken, "double-bit error left in place");
+    end
+    check(scrub_corrected_count == corrected_before, "no SCRUB_CORRECTED for a double-bit error");
+    check(scrub_write_count == writes_before, "no write-back of a double-bit error");
+    deposit(bank, word, stored);
+  endtask
+
+  // Host writes that meet a write-back of the shadow bank: the host's write in
+  // the write-back cycle or in the read cycle drops the write-back, one to
+  // another word makes it wait a cycle.
+  typedef enum int {
+    MeetWriteBack,
+    MeetRead,
+    MeetOtherWord
+  } meet_e;
+
+  task automatic test_scrub_host(meet_e meet);
+    logic        [CodeBits-1:0] stored;
+    logic                       bank;
+    int unsigned                word;
+    int unsigned                host_addr;
+    int unsigned                writes_before;
+    int unsigned                corrected_before;
+    logic        [         7:0] value;
+    string                      what;
+
+    what = meet.name();
+    scrub_interval = 8'd4;
+    bank = !model_active;
+    word = 20 + 7 * int'(meet);
+    stored = dut.bank_q[bank][word];
+    host_addr = (meet == MeetOtherWord) ? 8 * (word + 1) + 6 : 8 * word + 6;
+    value = ~model_bank[bank][host_addr];
+    @(negedge clk);
+    // error in byte 1, host byte 6
+    deposit(bank, word, stored ^ (CodeBits'(1) << 13));
+
+    if (meet == MeetRead) begin
+      // request in the cycle start_count the read, so the host commits in the read cycle
+      while (!(dut.scrub_q.timer == scrub_interval - 2 && dut.scrub_q.read_bank == bank
+               && dut.scrub_q.read_word == word))
+        @(negedge clk);
+    end else begin
+      wait_scrub_read(bank, word, what);
+    end
+    writes_before = scrub_write_count;
+    corrected_before = scrub_corrected_count;
+    host_write(host_addr, value, 1'b0);
+    cycles(4);
+
+    check(scrub_corrected_count == corrected_before + 1, {what, ": one SCRUB_CORRECTED pulse"});
+    if (meet == MeetOtherWord) begin
+      check(scrub_write_count == writes_before + 1, {what, ": write-back made after the wait"});
+      check(dut.bank_q[bank][word] == stored, {what, ": word corrected"});
+    end else begin
+      check(scrub_write_count == writes_before, {what, ": write-back dropped"});
+    end
+    check_fetch(0, bank, word / RowWords, 1'b0, 1'b0, {what, ": row holds the host byte"});
+    if (meet == MeetOtherWord) check_fetch(0, bank, (word + 1) / RowWords, 1'b0, 1'b0,
+                                           {what, ": row of the host's word"});
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -535,6 +777,14 @@ module tb_param;
     test_write_at_reload();
     test_shadow_held();
     test_ecc();
+    test_scrub_walk();
+    test_scrub_single();
+    test_scrub_double();
+    test_scrub_host(MeetWriteBack);
+    test_scrub_host(MeetRead);
+    test_scrub_host(MeetOtherWord);
+    check_all_rows("after the scrubber tests");
+    check_shadow("after the scrubber tests");
 
     cycles(5);
     $display("%0d passed, %0d failed", passed, failed);
