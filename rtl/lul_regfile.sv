@@ -5,28 +5,35 @@
 module lul_regfile
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg          = LulCfgBarrel,
+    parameter type      reg_req_t    = lul_reg_req_t,
+    parameter type      reg_rsp_t    = lul_reg_rsp_t,
+    parameter type      param_req_t  = lul_param_req_t,
+    parameter type      param_rsp_t  = lul_param_rsp_t,
+    parameter type      road_write_t = lul_road_write_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  lul_reg_req_t                    reg_req_i,
-    output lul_reg_rsp_t                    reg_rsp_o,
-    output lul_config_t                     config_o,
-    output logic                            reload_o,
-    output lul_road_write_t                 road_write_o,
-    input  logic                            road_write_ready_i,
-    output logic            [RoadWidth-1:0] road_read_index_o,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        refresh_i,
+    input  reg_req_t                    reg_req_i,
+    output reg_rsp_t                    reg_rsp_o,
+    output lul_config_t                 config_o,
+    output logic                        config_error_o,
+    output logic                        reload_o,
+    output road_write_t                 road_write_o,
+    input  logic                        road_write_ready_i,
+    output logic        [RoadWidth-1:0] road_read_index_o,
     // verilator lint_off UNUSEDSIGNAL
     // The road builder checks the entry parity, reads show the fields only.
-    input  lul_road_t                       road_read_i,
+    input  lul_road_t                   road_read_i,
     // verilator lint_on UNUSEDSIGNAL
-    output lul_param_req_t                  param_req_o,
-    input  lul_param_rsp_t                  param_rsp_i,
+    output param_req_t                  param_req_o,
+    input  param_rsp_t                  param_rsp_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Corrected FIFO entries and reload_done are not counted.
-    input  lul_status_t                     status_i,
+    // Reload passes and road-entry reads with a parity error are not counted.
+    input  lul_status_t                 status_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                            alarm_o
+    output logic                        alarm_o
 );
 
   // ==========================================================================
@@ -61,47 +68,36 @@ module lul_regfile
   localparam int unsigned MaxWindow = 7;
   localparam int unsigned MinOrbit = 16;
 
-  localparam lul_config_t ConfigReset = '{
-      enable: 1'b0,
-      threshold: 8'h80,
-      min_hits: CountWidth'(8),
-      min_ht: '0,
-      window: 3'd1,
-      orbit_length: CrossingWidth'(DefaultOrbit),
-      crc_expected: '0,
-      alarm_mask: '0,
-      scrub_interval: 8'd16
-  };
-
   // ==========================================================================
   // Counters
   // ==========================================================================
 
-  // Counter slots are address bits [7:1] of page 0x01. Slots 38 and 39 are
-  // not mapped, so the engine counters sit two places lower in the array.
-  localparam int unsigned Counters = 51;
+  // Counter slots are address bits [7:1] of page 0x01, one per counter.
+  localparam int unsigned Counters = 56;
   localparam int unsigned CounterLate = Layers;
   localparam int unsigned CounterOrder = Layers + 1;
   localparam int unsigned CounterOverflow = Layers + 2;
   localparam int unsigned CounterDiscard = Layers + 3;
   localparam int unsigned CounterFlush = Layers + 4;
   localparam int unsigned CounterFifoEcc = Layers + 5;
-  localparam int unsigned CounterCandidates = Layers + 6;
-  localparam int unsigned CounterCandOvf = Layers + 7;
-  localparam int unsigned CounterEventPar = Layers + 8;
-  localparam int unsigned CounterRoadsDone = Layers + 9;
-  localparam int unsigned CounterRoadsAbort = Layers + 10;
-  localparam int unsigned CounterMismatch = Layers + 11;
-  localparam int unsigned CounterParamDbl = Layers + 12;
-  localparam int unsigned CounterParamSgl = Layers + 13;
-  localparam int unsigned CounterInputErr = Layers + 14;
-  localparam int unsigned CounterDecisions = Layers + 15;
-  localparam int unsigned CounterCorrFirst = Layers + 16;
-  localparam int unsigned CounterCorrSecond = Layers + 17;
-  localparam int unsigned CounterDoubleFault = Layers + 18;
-  localparam int unsigned SlotGapStart = 38;
-  localparam int unsigned SlotGapEnd = 40;
-  localparam int unsigned SlotEnd = Counters + 2;
+  localparam int unsigned CounterFifoCorr = Layers + 6;
+  localparam int unsigned CounterLapped = Layers + 7;
+  localparam int unsigned CounterCandidates = Layers + 8;
+  localparam int unsigned CounterCandOvf = Layers + 9;
+  localparam int unsigned CounterEventPar = Layers + 10;
+  localparam int unsigned CounterRoadsDone = Layers + 11;
+  localparam int unsigned CounterRoadsAbort = Layers + 12;
+  localparam int unsigned CounterMismatch = Layers + 13;
+  localparam int unsigned CounterParamDbl = Layers + 14;
+  localparam int unsigned CounterParamSgl = Layers + 15;
+  localparam int unsigned CounterInputErr = Layers + 16;
+  localparam int unsigned CounterDecisions = Layers + 17;
+  localparam int unsigned CounterCorrFirst = Layers + 18;
+  localparam int unsigned CounterCorrSecond = Layers + 19;
+  localparam int unsigned CounterDoubleFault = Layers + 20;
+  localparam int unsigned CounterScrubCorr = Layers + 21;
+  localparam int unsigned CounterScrubDbl = Layers + 22;
+  localparam int unsigned CounterConfigPar = Layers + 23;
 
   localparam int unsigned CountBits = 16;
   localparam int unsigned IncrementBits = $clog2(Layers + 1);
@@ -131,6 +127,7 @@ module lul_regfile
   lul_status_t unit_status_q;
   logic        counter_clear;
   logic        counter_clear_q;
+  logic        config_rise_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,10 +145,7 @@ module lul_regfile
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Corrected FIFO entries are not counted.
   lul_ingest_events_t ingest;
-  // verilator lint_on UNUSEDSIGNAL
   increment_t         count_increment[Counters];
   count_t             count_q        [Counters];
 
@@ -163,25 +157,30 @@ module lul_regfile
                          + increment_t'(ingest.overflow[l]) + increment_t'(ingest.discard[l])
                          + increment_t'(ingest.flush[l]) + increment_t'(ingest.ecc_error[l]);
     end
-    count_increment[CounterLate]       = ones(ingest.late);
-    count_increment[CounterOrder]      = ones(ingest.order);
-    count_increment[CounterOverflow]   = ones(ingest.overflow);
-    count_increment[CounterDiscard]    = ones(ingest.discard);
-    count_increment[CounterFlush]      = ones(ingest.flush);
-    count_increment[CounterFifoEcc]    = ones(ingest.ecc_error);
-    count_increment[CounterCandidates] = increment_t'(unit_status_q.cand_accepted);
-    count_increment[CounterCandOvf]    = increment_t'(unit_status_q.cand_overflow);
-    count_increment[CounterEventPar]   = increment_t'(unit_status_q.event_parity);
-    count_increment[CounterRoadsDone]  = increment_t'(unit_status_q.road_done);
-    count_increment[CounterRoadsAbort] = increment_t'(unit_status_q.road_aborted);
-    count_increment[CounterMismatch]   = increment_t'(unit_status_q.mismatch);
-    count_increment[CounterParamDbl]   = increment_t'(unit_status_q.param_double);
-    count_increment[CounterParamSgl]   = increment_t'(unit_status_q.param_single);
-    count_increment[CounterInputErr]   = increment_t'(unit_status_q.input_error);
-    count_increment[CounterDecisions]  = increment_t'(unit_status_q.decision_sent);
-    count_increment[CounterCorrFirst]  = increment_t'(unit_status_q.corrected_first);
-    count_increment[CounterCorrSecond] = increment_t'(unit_status_q.corrected_second);
+    count_increment[CounterLate]        = ones(ingest.late);
+    count_increment[CounterOrder]       = ones(ingest.order);
+    count_increment[CounterOverflow]    = ones(ingest.overflow);
+    count_increment[CounterDiscard]     = ones(ingest.discard);
+    count_increment[CounterFlush]       = ones(ingest.flush);
+    count_increment[CounterFifoEcc]     = ones(ingest.ecc_error);
+    count_increment[CounterFifoCorr]    = ones(ingest.corrected);
+    count_increment[CounterLapped]      = increment_t'(ingest.lapped);
+    count_increment[CounterCandidates]  = increment_t'(unit_status_q.cand_accepted);
+    count_increment[CounterCandOvf]     = increment_t'(unit_status_q.cand_overflow);
+    count_increment[CounterEventPar]    = increment_t'(unit_status_q.event_parity);
+    count_increment[CounterRoadsDone]   = increment_t'(unit_status_q.road_done);
+    count_increment[CounterRoadsAbort]  = increment_t'(unit_status_q.road_aborted);
+    count_increment[CounterMismatch]    = increment_t'(unit_status_q.mismatch);
+    count_increment[CounterParamDbl]    = increment_t'(unit_status_q.param_double);
+    count_increment[CounterParamSgl]    = increment_t'(unit_status_q.param_single);
+    count_increment[CounterInputErr]    = increment_t'(unit_status_q.input_error);
+    count_increment[CounterDecisions]   = increment_t'(unit_status_q.decision_sent);
+    count_increment[CounterCorrFirst]   = increment_t'(unit_status_q.corrected_first);
+    count_increment[CounterCorrSecond]  = increment_t'(unit_status_q.corrected_second);
     count_increment[CounterDoubleFault] = increment_t'(unit_status_q.double_fault);
+    count_increment[CounterScrubCorr]   = increment_t'(unit_status_q.scrub_corrected);
+    count_increment[CounterScrubDbl]    = increment_t'(unit_status_q.scrub_double);
+    count_increment[CounterConfigPar]   = increment_t'(config_rise_q);
   end
 
   // A clear wins over an increment in the same cycle.
@@ -212,7 +211,6 @@ module lul_regfile
   logic          param_access;
   logic          road_access;
   logic          counter_access;
-  logic   [ 6:0] counter_slot;
   index_t        counter_index;
 
   assign address = reg_req_i.addr;
@@ -223,11 +221,8 @@ module lul_regfile
   assign param_access  = (address[15:9] == PageParam)
                        && (address[ParamAddrWidth-1:0] < ParamAddrWidth'(ParamBytes));
   assign road_access = (address[15:8] == PageRoad);
-  assign counter_slot = address[7:1];
-  assign counter_access = (address[15:8] == PageCounter) && (counter_slot < 7'(SlotEnd))
-                        && !((counter_slot >= 7'(SlotGapStart)) && (counter_slot < 7'(SlotGapEnd)));
-  assign counter_index = (counter_slot < 7'(SlotGapEnd)) ? index_t'(counter_slot)
-                                                          : index_t'(counter_slot - 7'd2);
+  assign counter_access = (address[15:8] == PageCounter) && (address[7:1] < 7'(Counters));
+  assign counter_index = index_t'(address[7:1]);
 
   // selected counter, read with constant indices only
   count_t count_selected;
@@ -242,42 +237,105 @@ module lul_regfile
   assign road_read_index_o = address[7:2];
 
   // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+
+  // ENABLE and THRESHOLD are voted, the other fields carry a parity bit each.
+  typedef struct packed {
+    logic       enable;
+    logic [7:0] threshold;
+  } voted_t;
+
+  typedef struct packed {
+    logic [7:0]               alarm_mask;
+    logic [CountWidth-1:0]    min_hits;
+    logic [CountWidth-1:0]    min_ht;
+    logic [2:0]               window;
+    logic [CrossingWidth-1:0] orbit_length;
+    logic [15:0]              crc_expected;
+    logic [7:0]               scrub_interval;
+  } guarded_t;
+
+  typedef enum int unsigned {
+    FieldAlarmMask,
+    FieldMinHits,
+    FieldMinHt,
+    FieldWindow,
+    FieldOrbit,
+    FieldCrc,
+    FieldScrub,
+    Fields
+  } field_e;
+
+  typedef logic [Fields-1:0] field_mask_t;
+
+  localparam voted_t VotedReset = '{enable: 1'b0, threshold: 8'h80};
+
+  localparam guarded_t GuardedReset = '{
+      alarm_mask: '0,
+      min_hits: CountWidth'(8),
+      min_ht: '0,
+      window: 3'd1,
+      orbit_length: CrossingWidth'(DefaultOrbit),
+      crc_expected: '0,
+      scrub_interval: 8'd16
+  };
+
+  function automatic field_mask_t field_parity(guarded_t g);
+    field_mask_t parity;
+    parity[FieldAlarmMask] = ^g.alarm_mask;
+    parity[FieldMinHits]   = ^g.min_hits;
+    parity[FieldMinHt]     = ^g.min_ht;
+    parity[FieldWindow]    = ^g.window;
+    parity[FieldOrbit]     = ^g.orbit_length;
+    parity[FieldCrc]       = ^g.crc_expected;
+    parity[FieldScrub]     = ^g.scrub_interval;
+    return parity;
+  endfunction
+
+  voted_t      voted_q;
+  guarded_t    guarded_q;
+  field_mask_t parity_q;
+
+  // ==========================================================================
   // Register access
   // ==========================================================================
 
-  lul_config_t                         config_q;
-  logic                                config_parity_q;
-  logic            [              7:0] status_q;
-  logic            [              7:0] orbit_stage_q;
-  logic            [              7:0] crc_stage_q;
-  logic            [              7:0] road_base_q;
-  logic            [              7:0] road_slope_q;
-  logic            [              3:0] road_half_width_q;
-  logic            [              7:0] latch_high_q;
-  index_t                              latch_index_q;
-  logic                                latch_valid_q;
-  lul_road_write_t                     road_write_q;
+  logic        [              7:0] status_q;
+  logic        [              7:0] orbit_stage_q;
+  logic        [              7:0] crc_stage_q;
+  logic        [              7:0] road_base_q;
+  logic        [              7:0] road_slope_q;
+  logic        [              3:0] road_half_width_q;
+  logic        [              7:0] latch_high_q;
+  index_t                          latch_index_q;
+  logic                            latch_valid_q;
+  road_write_t                     road_write_q;
 
-  lul_config_t                         config_d;
-  logic                                config_load;
-  logic                                refuse;
-  logic            [              7:0] read_data;
-  logic                                reload_request;
-  logic                                clear_request;
-  logic                                status_write;
-  logic                                orbit_stage_load;
-  logic                                crc_stage_load;
-  logic            [              2:0] road_stage_load;
-  logic                                road_commit;
-  logic            [CrossingWidth-1:0] orbit_candidate;
+  voted_t                          voted_d;
+  logic                            voted_load;
+  guarded_t                        guarded_d;
+  field_mask_t                     field_load;
+  logic                            refuse;
+  logic        [              7:0] read_data;
+  logic                            reload_request;
+  logic                            clear_request;
+  logic                            status_write;
+  logic                            orbit_stage_load;
+  logic                            crc_stage_load;
+  logic        [              2:0] road_stage_load;
+  logic                            road_commit;
+  logic        [CrossingWidth-1:0] orbit_candidate;
 
   assign orbit_candidate = {wdata[3:0], orbit_stage_q};
 
   // Every outcome is computed for the addressed byte, and the write strobes
   // are qualified by an accepted write below.
   always_comb begin
-    config_d         = config_q;
-    config_load      = 1'b0;
+    voted_d          = voted_q;
+    voted_load       = 1'b0;
+    guarded_d        = guarded_q;
+    field_load       = '0;
     refuse           = 1'b0;
     read_data        = '0;
     reload_request   = 1'b0;
@@ -334,12 +392,12 @@ module lul_regfile
           refuse    = 1'b1;
         end
         AddrControl: begin
-          read_data       = {7'b0, config_q.enable};
-          refuse          = wdata[0] & ~unit_status_q.bank_valid;
-          config_d.enable = wdata[0];
-          config_load     = 1'b1;
-          reload_request  = wdata[1];
-          clear_request   = wdata[2];
+          read_data      = {7'b0, voted_q.enable};
+          refuse         = wdata[0] & ~unit_status_q.bank_valid;
+          voted_d.enable = wdata[0];
+          voted_load     = 1'b1;
+          reload_request = wdata[1];
+          clear_request  = wdata[2];
         end
         AddrStatus: begin
           read_data    = status_q;
@@ -352,56 +410,56 @@ module lul_regfile
           refuse = 1'b1;
         end
         AddrAlarmMask: begin
-          read_data           = config_q.alarm_mask;
-          config_d.alarm_mask = wdata;
-          config_load         = 1'b1;
+          read_data                  = guarded_q.alarm_mask;
+          guarded_d.alarm_mask       = wdata;
+          field_load[FieldAlarmMask] = 1'b1;
         end
         AddrThreshold: begin
-          read_data          = config_q.threshold;
-          config_d.threshold = wdata;
-          config_load        = 1'b1;
+          read_data         = voted_q.threshold;
+          voted_d.threshold = wdata;
+          voted_load        = 1'b1;
         end
         AddrMinHits: begin
-          read_data         = 8'(config_q.min_hits);
-          refuse            = (wdata == '0) || (wdata > 8'(MaxHits));
-          config_d.min_hits = CountWidth'(wdata);
-          config_load       = 1'b1;
+          read_data                = 8'(guarded_q.min_hits);
+          refuse                   = (wdata == '0) || (wdata > 8'(MaxHits));
+          guarded_d.min_hits       = CountWidth'(wdata);
+          field_load[FieldMinHits] = 1'b1;
         end
         AddrMinHt: begin
-          read_data       = 8'(config_q.min_ht);
-          refuse          = (wdata > 8'(MaxHits));
-          config_d.min_ht = CountWidth'(wdata);
-          config_load     = 1'b1;
+          read_data              = 8'(guarded_q.min_ht);
+          refuse                 = (wdata > 8'(MaxHits));
+          guarded_d.min_ht       = CountWidth'(wdata);
+          field_load[FieldMinHt] = 1'b1;
         end
         AddrWindow: begin
-          read_data       = 8'(config_q.window);
-          refuse          = config_q.enable || (wdata == '0) || (wdata > 8'(MaxWindow));
-          config_d.window = wdata[2:0];
-          config_load     = 1'b1;
+          read_data               = 8'(guarded_q.window);
+          refuse                  = voted_q.enable || (wdata == '0) || (wdata > 8'(MaxWindow));
+          guarded_d.window        = wdata[2:0];
+          field_load[FieldWindow] = 1'b1;
         end
         AddrOrbitLo: begin
-          read_data        = config_q.orbit_length[7:0];
+          read_data        = guarded_q.orbit_length[7:0];
           orbit_stage_load = 1'b1;
         end
         AddrOrbitHi: begin
-          read_data             = 8'(config_q.orbit_length[CrossingWidth-1:8]);
-          refuse                = config_q.enable || (orbit_candidate < CrossingWidth'(MinOrbit));
-          config_d.orbit_length = orbit_candidate;
-          config_load           = 1'b1;
+          read_data              = 8'(guarded_q.orbit_length[CrossingWidth-1:8]);
+          refuse                 = voted_q.enable || (orbit_candidate < CrossingWidth'(MinOrbit));
+          guarded_d.orbit_length = orbit_candidate;
+          field_load[FieldOrbit] = 1'b1;
         end
         AddrCrcLo: begin
-          read_data      = config_q.crc_expected[7:0];
+          read_data      = guarded_q.crc_expected[7:0];
           crc_stage_load = 1'b1;
         end
         AddrCrcHi: begin
-          read_data             = config_q.crc_expected[15:8];
-          config_d.crc_expected = {wdata, crc_stage_q};
-          config_load           = 1'b1;
+          read_data              = guarded_q.crc_expected[15:8];
+          guarded_d.crc_expected = {wdata, crc_stage_q};
+          field_load[FieldCrc]   = 1'b1;
         end
         AddrScrub: begin
-          read_data               = config_q.scrub_interval;
-          config_d.scrub_interval = wdata;
-          config_load             = 1'b1;
+          read_data                = guarded_q.scrub_interval;
+          guarded_d.scrub_interval = wdata;
+          field_load[FieldScrub]   = 1'b1;
         end
         default: begin
           refuse = 1'b1;
@@ -419,27 +477,47 @@ module lul_regfile
   // Configuration
   // ==========================================================================
 
-  // An even parity bit over the committed configuration catches an upset in
-  // these registers, reported as a configuration error in STATUS.
-  logic config_error;
+  lul_tmr_reg #(
+      .T         (voted_t),
+      .ResetValue(VotedReset)
+  ) u_voted (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (write_accept & voted_load),
+      .refresh_i(refresh_i),
+      .d_i      (voted_d),
+      .q_o      (voted_q)
+  );
 
+  // A write stores the parity of its own field only, so the parity error of
+  // another field stays until that field is written again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      config_q        <= ConfigReset;
-      config_parity_q <= ^ConfigReset;
-    end else if (write_accept && config_load) begin
-      config_q        <= config_d;
-      config_parity_q <= ^config_d;
+      guarded_q <= GuardedReset;
+      parity_q  <= field_parity(GuardedReset);
+    end else if (write_accept && (|field_load)) begin
+      guarded_q <= guarded_d;
+      parity_q  <= (parity_q & ~field_load) | (field_parity(guarded_d) & field_load);
     end
   end
 
-  assign config_error = ^{config_q, config_parity_q};
-  assign config_o     = config_q;
+  always_comb begin
+    config_o                = '0;
+    config_o.enable         = voted_q.enable;
+    config_o.threshold      = voted_q.threshold;
+    config_o.alarm_mask     = guarded_q.alarm_mask;
+    config_o.min_hits       = guarded_q.min_hits;
+    config_o.min_ht         = guarded_q.min_ht;
+    config_o.window         = guarded_q.window;
+    config_o.orbit_length   = guarded_q.orbit_length;
+    config_o.crc_expected   = guarded_q.crc_expected;
+    config_o.scrub_interval = guarded_q.scrub_interval;
+  end
 
   // staged low bytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      orbit_stage_q <= ConfigReset.orbit_length[7:0];
+      orbit_stage_q <= GuardedReset.orbit_length[7:0];
     end else if (write_accept && orbit_stage_load) begin
       orbit_stage_q <= wdata;
     end
@@ -447,7 +525,7 @@ module lul_regfile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_stage_q <= ConfigReset.crc_expected[7:0];
+      crc_stage_q <= GuardedReset.crc_expected[7:0];
     end else if (write_accept && crc_stage_load) begin
       crc_stage_q <= wdata;
     end
@@ -466,6 +544,31 @@ module lul_regfile
   assign reload_o = reload_q;
 
   // ==========================================================================
+  // Configuration error
+  // ==========================================================================
+
+  // The road builder's level enters unregistered, so a failing road entry
+  // reaches the decision words one cycle after the road builder flags it.
+  field_mask_t parity_fail;
+  logic        config_error_d;
+  logic        config_error_q;
+
+  assign parity_fail    = field_parity(guarded_q) ^ parity_q;
+  assign config_error_d = (|parity_fail) | status_i.road_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      config_error_q <= 1'b0;
+      config_rise_q  <= 1'b0;
+    end else if (config_error_d != config_error_q || config_rise_q) begin
+      config_error_q <= config_error_d;
+      config_rise_q  <= config_error_d & ~config_error_q;
+    end
+  end
+
+  assign config_error_o = config_error_q;
+
+  // ==========================================================================
   // Status and alarm
   // ==========================================================================
 
@@ -479,10 +582,10 @@ module lul_regfile
   assign status_set = {
     hit_dropped,
     unit_status_q.cand_overflow,
-    unit_status_q.road_parity | config_error,
+    config_rise_q,
     unit_status_q.input_error,
     unit_status_q.uncorrectable,
-    unit_status_q.param_double,
+    unit_status_q.param_double | unit_status_q.scrub_double,
     unit_status_q.write_refused,
     unit_status_q.reload_failed
   };
@@ -498,7 +601,7 @@ module lul_regfile
     end
   end
 
-  assign alarm_o = |(status_q & ~config_q.alarm_mask);
+  assign alarm_o = |(status_q & ~guarded_q.alarm_mask);
 
   // ==========================================================================
   // Counter high-byte latch
@@ -572,7 +675,7 @@ module lul_regfile
   // Parameter window
   // ==========================================================================
 
-  lul_param_req_t param_req_q;
+  param_req_t param_req_q;
   logic           param_wait_q;
   logic           param_start;
 
@@ -605,7 +708,7 @@ module lul_regfile
   // Response
   // ==========================================================================
 
-  lul_reg_rsp_t reg_rsp_q;
+  reg_rsp_t reg_rsp_q;
   logic         local_done;
   logic         param_done;
 
@@ -655,6 +758,24 @@ module lul_regfile
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(^road_write_q.entry))
   else $error("lul_regfile: road entry with odd parity");
+
+  // configuration error: raised by any failing field or road entry, counted at each rise
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((|parity_fail) || status_i.road_error) |=> config_error_o)
+  else $error("lul_regfile: configuration error not raised");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(config_error_o) |-> config_rise_q)
+  else $error("lul_regfile: rise of the configuration error not counted");
+
+  // a field written whole has a good parity
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_accept && (|field_load) |=>
+                   ((parity_fail & $past(field_load)) == '0))
+  else $error("lul_regfile: written field fails its parity");
+
+  // window and orbit length never change while enabled
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_accept
+                   && (field_load[FieldWindow] || field_load[FieldOrbit]) |-> !voted_q.enable)
+  else $error("lul_regfile: window or orbit length changed while enabled");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -57,6 +57,7 @@ module lul_top
   lul_reg_req_t    reg_req;
   lul_reg_rsp_t    reg_rsp;
   lul_config_t     config_q;
+  logic            config_error;
   logic            reload;
   lul_road_write_t road_write;
   logic            road_write_ready;
@@ -80,13 +81,20 @@ module lul_top
   );
 
   lul_regfile #(
-    .Cfg(Cfg)
+    .Cfg         (Cfg),
+    .reg_req_t   (lul_reg_req_t),
+    .reg_rsp_t   (lul_reg_rsp_t),
+    .param_req_t (lul_param_req_t),
+    .param_rsp_t (lul_param_rsp_t),
+    .road_write_t(lul_road_write_t)
   ) u_regfile (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
+    .refresh_i         (refresh),
     .reg_req_i         (reg_req),
     .reg_rsp_o         (reg_rsp),
     .config_o          (config_q),
+    .config_error_o    (config_error),
     .reload_o          (reload),
     .road_write_o      (road_write),
     .road_write_ready_i(road_write_ready),
@@ -385,7 +393,7 @@ module lul_top
     .retire_i        (retire),
     .retire_ready_o  (retire_ready),
     .loss_i          (ingest_loss | road_loss | queue_loss),
-    .config_error_i  (1'b0),
+    .config_error_i  (config_error),
     .decision_valid_o(decision_valid),
     .decision_ready_i(decision_ready_i),
     .decision_o      (decision_o),

@@ -33,8 +33,14 @@ module tb_i2c;
   localparam int unsigned AddrDiscard = 'h0146;
   localparam int unsigned AddrFlush = 'h0148;
   localparam int unsigned AddrFifoEcc = 'h014A;
+  localparam int unsigned AddrFifoCorrected = 'h014C;
+  localparam int unsigned AddrLapped = 'h014E;
   localparam int unsigned AddrCandidates = 'h0150;
   localparam int unsigned AddrDecisions = 'h0162;
+  localparam int unsigned AddrScrubCorrected = 'h016A;
+  localparam int unsigned AddrScrubDouble = 'h016C;
+  localparam int unsigned AddrConfigParity = 'h016E;
+  localparam int unsigned CounterBytes = 'h70;
   localparam int unsigned AddrRoad = 'h0400;
   localparam int unsigned AddrParam = 'h0800;
 
@@ -77,6 +83,8 @@ module tb_i2c;
   lul_reg_req_t                     reg_req;
   lul_reg_rsp_t                     reg_rsp;
   lul_config_t                      config_q;
+  logic                             config_error;
+  logic                             refresh = 1'b0;
   logic                             reload;
   lul_road_write_t                  road_write;
   logic                             road_write_ready = 1'b1;
@@ -115,13 +123,20 @@ module tb_i2c;
   );
 
   lul_regfile #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .reg_req_t   (lul_reg_req_t),
+      .reg_rsp_t   (lul_reg_rsp_t),
+      .param_req_t (lul_param_req_t),
+      .param_rsp_t (lul_param_rsp_t),
+      .road_write_t(lul_road_write_t)
   ) u_regfile (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .refresh_i         (refresh),
       .reg_req_i         (reg_req),
       .reg_rsp_o         (reg_rsp),
       .config_o          (config_q),
+      .config_error_o    (config_error),
       .reload_o          (reload),
       .road_write_o      (road_write),
       .road_write_ready_i(road_write_ready),
@@ -134,7 +149,11 @@ module tb_i2c;
   );
 
   lul_param_store #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .fetch_req_t(lul_fetch_req_t),
+      .fetch_rsp_t(lul_fetch_rsp_t),
+      .param_req_t(lul_param_req_t),
+      .param_rsp_t(lul_param_rsp_t)
   ) u_param_store (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -188,10 +207,20 @@ module tb_i2c;
     status.write_refused = write_refused;
     status.param_double  = fetch_double;
     status.param_single  = fetch_single;
+    status.scrub_corrected = status_drive.scrub_corrected | scrub_corrected;
+    status.scrub_double  = status_drive.scrub_double | scrub_double;
     status.bank_active   = bank_active;
     status.bank_valid    = bank_valid;
     status.checking      = checking;
     status.shadow_held   = shadow_held;
+  end
+
+  // refresh strobe as in the top
+  int unsigned refresh_count = 0;
+
+  always @(posedge clk) begin
+    refresh_count <= (refresh_count == Cfg.refresh_period - 1) ? 0 : refresh_count + 1;
+    refresh       <= (refresh_count == Cfg.refresh_period - 1);
   end
 
   // road builder: table of committed entries, writes taken while ready
@@ -263,8 +292,7 @@ module tb_i2c;
         scrub_interval: 8'd16
     };
     for (int unsigned l = 0; l < Layers; l++) model_counter[AddrDrop+2*l] = 0;
-    for (int unsigned a = AddrLate; a <= AddrFifoEcc; a += 2) model_counter[a] = 0;
-    for (int unsigned a = AddrCandidates; a <= AddrDecisions; a += 2) model_counter[a] = 0;
+    for (int unsigned a = AddrLate; a < AddrDrop + CounterBytes; a += 2) model_counter[a] = 0;
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned a = 0; a < ParamBytes; a++) model_bank[b][a] = '0;
     end
@@ -294,6 +322,8 @@ module tb_i2c;
     count(AddrDiscard, ones(e.discard));
     count(AddrFlush, ones(e.flush));
     count(AddrFifoEcc, ones(e.ecc_error));
+    count(AddrFifoCorrected, ones(e.corrected));
+    count(AddrLapped, e.lapped);
     count('h0150, s.cand_accepted);
     count('h0152, s.cand_overflow);
     count('h0154, s.event_parity);
@@ -307,10 +337,13 @@ module tb_i2c;
     count('h0164, s.corrected_first);
     count('h0166, s.corrected_second);
     count('h0168, s.double_fault);
-    model_status[2] |= s.param_double;
+    count(AddrScrubCorrected, s.scrub_corrected);
+    count(AddrScrubDouble, s.scrub_double);
+    count(AddrConfigParity, s.road_error);
+    model_status[2] |= s.param_double | s.scrub_double;
     model_status[3] |= s.uncorrectable;
     model_status[4] |= s.input_error;
-    model_status[5] |= s.road_parity;
+    model_status[5] |= s.road_error;
     model_status[6] |= s.cand_overflow;
     model_status[7] |= |{e.late, e.order, e.overflow, e.discard, e.flush, e.ecc_error};
   endfunction
@@ -331,7 +364,9 @@ module tb_i2c;
     s.ingest.discard = $urandom & $urandom;
     s.ingest.flush = $urandom & $urandom & $urandom;
     s.ingest.ecc_error = $urandom & $urandom & $urandom & $urandom;
-    s.ingest.corrected = $urandom;
+    s.ingest.corrected = $urandom & $urandom;
+    s.ingest.lapped = 1'($urandom);
+    {s.scrub_corrected, s.scrub_double, s.road_error} = 3'($urandom) & 3'($urandom);
     {s.event_parity, s.cand_accepted, s.cand_overflow, s.road_done, s.road_aborted,
      s.mismatch, s.input_error, s.decision_sent} = 8'($urandom);
     {s.corrected_first, s.corrected_second, s.double_fault, s.uncorrectable} = 4'($urandom);
@@ -549,7 +584,7 @@ module tb_i2c;
   task automatic check_counters(string what);
     logic [7:0] data[$];
     int unsigned errors = 0;
-    bus_read(AddrDrop, 'h6A, data);
+    bus_read(AddrDrop, CounterBytes + 4, data);
     foreach (model_counter[addr]) begin
       int unsigned offset = addr - AddrDrop;
       if ({data[offset+1], data[offset]} !== 16'(model_counter[addr])) begin
@@ -559,8 +594,8 @@ module tb_i2c;
       end
     end
     check(errors == 0, {what, ": counters"});
-    check({data['h4C], data['h4D], data['h4E], data['h4F]} == '0, {what, ": unmapped counter slots"
-          });
+    check({data[CounterBytes], data[CounterBytes+1], data[CounterBytes+2], data[CounterBytes+3]}
+          == '0, {what, ": unmapped counter slots"});
   endtask
 
   // ==========================================================================
@@ -772,7 +807,7 @@ module tb_i2c;
     s.uncorrectable = 1'b1;
     pulse(s);
     s = '0;
-    s.road_parity = 1'b1;
+    s.road_error = 1'b1;
     s.ingest.flush[9] = 1'b1;
     pulse(s);
     expect_reg(AddrStatus, model_status, "STATUS sticky bits");
@@ -803,26 +838,173 @@ module tb_i2c;
     expect_reg(AddrStatus, 8'h00, "STATUS all cleared");
   endtask
 
-  // An upset parity flop sets CONFIG_ERROR until a configuration write
-  // recomputes the parity.
-  logic parity_upset;
+  // Upsets are deposited into the registers, so a write can repair them.
+  // Each field fails, raises the error once and ends it when written again.
+  task automatic upset_field(int unsigned addr);
+    @(negedge clk);
+    unique case (addr)
+      AddrAlarmMask: u_regfile.guarded_q.alarm_mask[6] = !u_regfile.guarded_q.alarm_mask[6];
+      AddrMinHits:   u_regfile.guarded_q.min_hits[1] = !u_regfile.guarded_q.min_hits[1];
+      AddrMinHt:     u_regfile.guarded_q.min_ht[0] = !u_regfile.guarded_q.min_ht[0];
+      AddrWindow:    u_regfile.guarded_q.window[2] = !u_regfile.guarded_q.window[2];
+      AddrOrbitHi:   u_regfile.guarded_q.orbit_length[11] = !u_regfile.guarded_q.orbit_length[11];
+      AddrCrcHi:     u_regfile.guarded_q.crc_expected[9] = !u_regfile.guarded_q.crc_expected[9];
+      default:       u_regfile.guarded_q.scrub_interval[5] = !u_regfile.guarded_q.scrub_interval[5];
+    endcase
+  endtask
+
+  task automatic rewrite_field(int unsigned addr);
+    unique case (addr)
+      AddrAlarmMask: write_reg(addr, model_config.alarm_mask, 1'b1);
+      AddrMinHits:   write_reg(addr, 8'(model_config.min_hits), 1'b1);
+      AddrMinHt:     write_reg(addr, 8'(model_config.min_ht), 1'b1);
+      AddrWindow:    write_reg(addr, 8'(model_config.window), 1'b1);
+      AddrOrbitHi: begin
+        write_reg(AddrOrbitLo, model_config.orbit_length[7:0], 1'b1);
+        check(config_error, "error stays after the staged ORBIT low byte");
+        write_reg(AddrOrbitHi, 8'(model_config.orbit_length[11:8]), 1'b1);
+      end
+      AddrCrcHi: begin
+        write_reg(AddrCrcLo, model_config.crc_expected[7:0], 1'b1);
+        check(config_error, "error stays after the staged CRC low byte");
+        write_reg(AddrCrcHi, model_config.crc_expected[15:8], 1'b1);
+      end
+      default:       write_reg(addr, model_config.scrub_interval, 1'b1);
+    endcase
+  endtask
+
+  task automatic expect_config_error(bit expected, string what);
+    repeat (2) @(negedge clk);
+    check(config_error == expected, $sformatf("%s: configuration error %0b, expected %0b", what,
+                                              config_error, expected));
+  endtask
 
   task automatic test_config_parity();
-    parity_upset = !u_regfile.config_parity_q;
-    force u_regfile.config_parity_q = parity_upset;
-    repeat (2) @(negedge clk);
-    release u_regfile.config_parity_q;
+    int unsigned fields[$] = '{AddrAlarmMask, AddrMinHits, AddrMinHt, AddrWindow, AddrOrbitHi,
+                               AddrCrcHi, AddrScrub};
+
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    model_status = '0;
+    expect_config_error(1'b0, "before the upsets");
+
+    foreach (fields[i]) begin
+      string what = $sformatf("upset of 0x%04h", fields[i]);
+      upset_field(fields[i]);
+      expect_config_error(1'b1, what);
+      count(AddrConfigParity, 1);
+      model_status[5] = 1'b1;
+      expect_reg(AddrStatus, model_status, {what, ": STATUS.CONFIG_ERROR"});
+      check(alarm, {what, ": alarm"});
+      write_reg(AddrStatus, 8'h20, 1'b1);
+      model_status[5] = 1'b0;
+      expect_reg(AddrStatus, model_status, {what, ": STATUS bit cleared while the error stays"});
+      check(config_error, {what, ": error stays after the STATUS write"});
+      write_reg(AddrThreshold, model_config.threshold, 1'b1);
+      check(config_error, {what, ": error stays after a write of THRESHOLD"});
+      rewrite_field(fields[i]);
+      expect_config_error(1'b0, {what, ": rewritten"});
+    end
+    check_config("fields rewritten");
+
+    // two failing fields, one rise, the error ends with the second rewrite
+    upset_field(AddrMinHt);
+    expect_config_error(1'b1, "MIN_HT");
+    upset_field(AddrScrub);
+    count(AddrConfigParity, 1);
     model_status[5] = 1'b1;
-    expect_reg(AddrStatus, model_status, "configuration parity error");
-    check(alarm, "alarm from a configuration parity error");
-    write_reg(AddrStatus, 8'h20, 1'b1);
-    expect_reg(AddrStatus, model_status, "error stays while the parity is wrong");
-    write_reg(AddrThreshold, model_config.threshold, 1'b1);
-    write_reg(AddrStatus, 8'h20, 1'b1);
-    model_status[5] = 1'b0;
-    expect_reg(AddrStatus, model_status, "error cleared after a configuration write");
+    rewrite_field(AddrMinHt);
+    expect_config_error(1'b1, "SCRUB still failing");
+    rewrite_field(AddrScrub);
+    expect_config_error(1'b0, "both rewritten");
+
+    // a refused write repairs nothing
+    upset_field(AddrWindow);
+    count(AddrConfigParity, 1);
+    write_reg(AddrWindow, 8'd0, 1'b0);
+    expect_config_error(1'b1, "WINDOW after a refused write");
+    rewrite_field(AddrWindow);
+    expect_config_error(1'b0, "WINDOW rewritten");
+
+    // a road-table level from the road builder, held, rises once
+    @(negedge clk);
+    status_drive.road_error = 1'b1;
+    @(negedge clk);
+    check(config_error, "road error raises the configuration error in the next cycle");
+    repeat (20) @(negedge clk);
+    check(config_error, "configuration error held with the road error");
+    status_drive.road_error = 1'b0;
+    expect_config_error(1'b0, "road error gone");
+    count(AddrConfigParity, 1);
+
+    // a road error over a failing field keeps one rise
+    upset_field(AddrAlarmMask);
+    count(AddrConfigParity, 1);
+    @(negedge clk);
+    status_drive.road_error = 1'b1;
+    rewrite_field(AddrAlarmMask);
+    expect_config_error(1'b1, "road error after the field was rewritten");
+    status_drive.road_error = 1'b0;
+    expect_config_error(1'b0, "road error and field both gone");
+    expect_reg(AddrStatus, model_status, "STATUS after the parity errors");
+    check_counters("configuration parity");
+
+    // one upset copy of ENABLE and THRESHOLD is outvoted and repaired by the refresh
+    @(negedge clk);
+    u_regfile.u_voted.copy_q[1] = ~u_regfile.u_voted.copy_q[1];
+    @(negedge clk);
+    check_config("one voted copy upset");
+    expect_config_error(1'b0, "voted copy upset");
+    repeat (Cfg.refresh_period + 2) @(negedge clk);
+    check(u_regfile.u_voted.copy_q[1] == u_regfile.u_voted.copy_q[0], "refresh repairs the copy");
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    model_status = '0;
     check(!alarm, "alarm gone");
-    check_config("configuration parity");
+  endtask
+
+  // A reset in the ACK of a byte releases SDA at once, and the staged byte of
+  // the cut transfer is lost. A START in the first cycle after reset is taken.
+  task automatic test_reset_cut();
+    bit         ack;
+    bit         seen;
+    bit         acks[$];
+    logic [7:0] data[$];
+
+    pointer_phase(AddrOrbitLo, "reset cut");
+    write_byte(8'h20, ack);
+    check(ack, "staged ORBIT low byte acknowledged");
+    for (int i = 7; i >= 0; i--) bus_bit(1'b0, seen);
+    wait_ns(timing.hold + 300.0);
+    check(sda_oe, "target drives the ACK before the reset");
+    rst_n = 1'b0;
+    #1;
+    check(!sda_oe, "SDA released as reset rises");
+    repeat (3) @(negedge clk);
+    check(!sda_oe, "SDA released in reset");
+    rst_n = 1'b1;
+    bus_bit(1'b1, seen);
+    bus_stop();
+
+    reset_models();
+    model_status  = '0;
+    model_active  = 1'b0;
+    model_pointer = 0;
+    check_config("after a reset cut a transfer");
+    write_reg(AddrOrbitHi, 8'h01, 1'b1);
+    model_config.orbit_length = 12'h1EC;
+    check_config("ORBIT_HI after the reset commits the reset value of the low byte");
+
+    // START at once after the reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    reset_models();
+    bus_write(AddrThreshold, '{8'h42}, acks);
+    check(acks[0], "write after a START in the first cycle after reset");
+    model_config.threshold = 8'h42;
+    bus_read(AddrThreshold, 1, data);
+    check(data[0] == 8'h42, "read after the reset");
+    check_config("START in the first cycle after reset");
   endtask
 
   task automatic test_roads();
@@ -1015,6 +1197,7 @@ module tb_i2c;
     test_glitches();
     test_speed(TimingFast, 250.0, 8'd40, "400 kHz");
     test_speed(TimingStandard, 0.0, 8'd100, "100 kHz");
+    test_reset_cut();
 
     check(sda_high_phase_changes == 0, "target moved SDA while SCL was high");
     $display("%0d passed, %0d failed", passed, failed);
