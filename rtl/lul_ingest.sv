@@ -114,11 +114,13 @@ module lul_ingest #(
   crossing_t open_q;
   crossing_t open_d;
   logic      counter_low;
-  logic      lapped;
   logic      close;
+  logic      lap;
+  logic      closing;
 
   assign open_d      = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
   assign counter_low = (counter_q < open_q);
+  assign closing     = close || lap;
 
   lul_tmr_reg #(
       .T         (crossing_t),
@@ -126,7 +128,7 @@ module lul_ingest #(
   ) u_open (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (flush || close),
+      .enable_i (flush || closing),
       .refresh_i(refresh_i),
       .d_i      (open_d),
       .q_o      (open_q)
@@ -145,15 +147,14 @@ module lul_ingest #(
   logic      advance;
 
   assign advance = (counter_zero || phase_q) && !flush;
-  assign lapped  = (span_q == orbit_last);
 
   always_comb begin
     span_d = span_q;
     if (flush) begin
       span_d = '0;
-    end else if (advance && !close) begin
-      span_d = lapped ? '0 : span_q + 1'b1;
-    end else if (close && !advance) begin
+    end else if (advance && !closing) begin
+      span_d = span_q + 1'b1;
+    end else if (closing && !advance) begin
       span_d = span_q - 1'b1;
     end
   end
@@ -164,7 +165,7 @@ module lul_ingest #(
   ) u_span (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (flush || (advance != close)),
+      .enable_i (flush || (advance != closing)),
       .refresh_i(refresh_i),
       .d_i      (span_d),
       .q_o      (span_q)
@@ -189,11 +190,11 @@ module lul_ingest #(
         .orbit_i      (orbit),
         .open_i       (open_q),
         .open_next_i  (open_d),
-        .open_move_i  (flush || close),
+        .open_move_i  (flush || closing),
         .counter_i    (counter_q),
         .counter_low_i(counter_low),
-        .lapped_i     (lapped),
-        .close_i      (close),
+        .close_i      (closing),
+        .lap_i        (lap),
         .flush_i      (flush),
         .match_o      (match[l]),
         .hit_o        (hits[l]),
@@ -253,7 +254,19 @@ module lul_ingest #(
 
   assign event_valid_o = close && !drop_event;
   assign event_o = '{crossing: open_q, mask: match, hits: hits};
-  assign events_o.lapped = 1'b0;
+
+  // ==========================================================================
+  // Lapped close
+  // ==========================================================================
+
+  // N is closed without an event once the counter is within 8 crossings of
+  // lapping it, so the span stays below ORBIT - 8 and hits of the next orbit
+  // never alias onto a pending crossing.
+  crossing_t lap_distance;
+
+  assign lap_distance    = orbit - crossing_t'(8);
+  assign lap             = (span_q >= lap_distance) && !close && !(|draining);
+  assign events_o.lapped = lap;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
                            events_o.flush, events_o.ecc_error};
@@ -299,6 +312,10 @@ module lul_ingest #(
   a_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_q == span_check)
   else $error("lul_ingest: span register disagrees with the counter and N");
+
+  a_span_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_q <= lap_distance)
+  else $error("lul_ingest: closed pointer fell behind the lap distance");
 
   a_orbit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -16,8 +16,8 @@ module lul_ingest_layer #(
     input  logic                    open_move_i,
     input  lul_pkg::crossing_t      counter_i,
     input  logic                    counter_low_i,
-    input  logic                    lapped_i,
     input  logic                    close_i,
+    input  logic                    lap_i,
     input  logic                    flush_i,
     output logic                    match_o,
     output lul_pkg::lul_event_hit_t hit_o,
@@ -223,7 +223,7 @@ module lul_ingest_layer #(
   );
 
   assign match_o = match_q;
-  assign head_drop = !empty && !head_double_q && !match_q && !head_ahead;
+  assign head_drop = !empty && !head_double_q && !head_ahead && (lap_i || !match_q);
   assign close_pop = !empty && (head_double_q || !head_ahead);
 
   always_comb begin
@@ -243,8 +243,7 @@ module lul_ingest_layer #(
 
   // Each check is formed for both positions of the closed pointer (N with a
   // close this cycle, N - 1 without), and close_i only selects the results,
-  // so the hit compares run beside the close decision. Without a close a
-  // lapped counter leaves the window empty. The newest entry never sits at
+  // so the hit compares run beside the close decision. The newest entry never sits at
   // the pointer itself, because the pointer only passes a crossing by
   // popping it at the head, so its order from N holds in both cases.
   lul_pkg::crossing_t newest_q;
@@ -287,7 +286,7 @@ module lul_ingest_layer #(
   assign live_many = (live_count > count_t'(1));
 
   assign fits_close = hit_within && !hit_open;
-  assign fits_hold = hit_within && !lapped_i;
+  assign fits_hold = hit_within;
   assign behind_close = (close_pop ? live_many : live_one || live_many) && hit_behind;
   assign behind_hold = (live_one || live_many) && hit_behind;
   assign room_close = !full || draining_o || close_pop;
@@ -401,8 +400,7 @@ module lul_ingest_layer #(
   // The head left after a close lies in (P, counter] with the new P.
   a_head_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i && !flush_i |=>
-      empty || head_double_q || (head_in_orbit && !lapped_i &&
-      not_after(
+      empty || head_double_q || (head_in_orbit && not_after(
       head_q.crossing, head_low, counter_i, counter_low_i
   )))
   else $error("lul_ingest_layer: head outside (P, counter] after a close");

@@ -24,6 +24,7 @@ module tb_ingest;
     Flush,
     EccError,
     Corrected,
+    Lapped,
     Reasons
   } reason_e;
 
@@ -205,22 +206,25 @@ module tb_ingest;
   endfunction
 
   // close decision of this cycle, no state change
-  function automatic void model_close(bit ready_now, output bit close, output bit offer);
+  function automatic void model_close(bit ready_now, output bit close, output bit offer,
+                                      output bit lap);
     int open = model_open();
     int window = (cfg.window == 0) ? 1 : int'(cfg.window);
     int min_hits = (cfg.min_hits == 0) ? 1 : int'(cfg.min_hits);
+    int span = distance(open, m_counter, model_orbit());
     int count = 0;
     bit due, drop;
     for (int l = 0; l < Layers; l++) count += head_matches(l, open);
-    due   = distance(open, m_counter, model_orbit()) >= window;
+    due   = span >= window;
     drop  = !cfg.enable || (count < min_hits);
     close = due && !model_draining() && (ready_now || drop);
     offer = close && !drop;
+    lap   = !close && !model_draining() && (span >= model_orbit() - 8);
   endfunction
 
   function automatic bit close_now();
-    bit close, offer;
-    model_close(ready, close, offer);
+    bit close, offer, lap;
+    model_close(ready, close, offer, lap);
     return close;
   endfunction
 
@@ -239,13 +243,14 @@ module tb_ingest;
     int closed;
     bit restart = m_started && (int'(cfg.orbit_length) != m_orbit);
     bit flush;
-    bit close, offer;
+    bit close, offer, lap;
     entry_t head;
 
     exp_event  = '0;
     exp_events = '0;
-    model_close(ready, close, offer);
+    model_close(ready, close, offer, lap);
     exp_valid = offer;
+    exp_events.lapped = lap;
     exp_event.crossing = crossing_t'(open);
 
     // event
@@ -264,11 +269,12 @@ module tb_ingest;
       if (head.flushed) begin
         exp_events.flush[l] = 1'b1;
         pop = 1;
-      end else if (close) begin
+      end else if (close || lap) begin
         if (head.error == Double) begin
           exp_events.ecc_error[l] = 1'b1;
           pop = 1;
         end else if (int'(head.hit.crossing) == open) begin
+          exp_events.discard[l] = lap;
           pop = 1;
         end else if (!in_span(open, head.hit.crossing, orbit)) begin
           exp_events.discard[l] = 1'b1;
@@ -282,7 +288,7 @@ module tb_ingest;
     end
 
     // acceptance
-    closed = close ? open : m_closed;
+    closed = (close || lap) ? open : m_closed;
     for (int l = 0; l < Layers; l++) begin
       int crossing = int'(layer_hit[l].crossing);
       int position;
@@ -325,7 +331,7 @@ module tb_ingest;
 
     // closed pointer
     if (flush) m_closed = int'(cfg.orbit_length) - 1;
-    else if (close) m_closed = open;
+    else if (close || lap) m_closed = open;
 
     m_orbit   = int'(cfg.orbit_length);
     m_started = 1;
@@ -364,6 +370,7 @@ module tb_ingest;
     compare("flush", events.flush, exp_events.flush);
     compare("ecc_error", events.ecc_error, exp_events.ecc_error);
     compare("corrected", events.corrected, exp_events.corrected);
+    compare("lapped", Layers'(events.lapped), Layers'(exp_events.lapped));
     compare("loss", Layers'(loss), Layers'(exp_loss));
   endfunction
 
@@ -377,6 +384,7 @@ module tb_ingest;
       tally[EccError][l] += int'(events.ecc_error[l] === 1'b1);
       tally[Corrected][l] += int'(events.corrected[l] === 1'b1);
     end
+    tally[Lapped][0] += int'(events.lapped === 1'b1);
     if (event_valid === 1'b1) begin
       seen.push_back(event_data);
       if (!cfg.enable) seen_disabled++;
@@ -761,31 +769,51 @@ module tb_ingest;
     end_test();
   endtask
 
-  // A stall longer than the orbit brings the counter round to the closed
-  // pointer. The window is then empty, and one crossing later the new
-  // orbit's hits alias onto the pending crossing.
+  // A stall of two and a half orbits. Layer 0 carries a hit every fifth
+  // crossing, so its FIFO never fills. The crossings between the hits close
+  // without an event, and each hit crossing waits for the lap distance and
+  // is closed by it, so every lap discards exactly one hit.
   task automatic test_lap();
-    begin_test("counter laps the closed pointer during a stall");
-    start(24, 2, 1, 1);
+    int first;
+    int last;
+    int pending;
+    begin_test("stall of more than one orbit under traffic");
+    start(40, 1, 1, 1);
+    run_to(3, 0);
     ready = 1'b0;
-    run_to(10, 0);
-    drive_hit(0, 10);
-    step();
-    run_to(9, 0);
-    expect_true(m_closed == 9, "closed pointer moved during the stall");
-    drive_hit(1, 9);
-    drive_hit(2, 5);
-    step();
-    run_to(10, 0);
-    drive_hit(3, 10);
-    drive_hit(0, 10);
-    step();
+    for (int i = 0; i < 200; i++) begin
+      if (m_phase == 0 && m_counter % 5 == 0) drive_hit(0, m_counter);
+      step();
+    end
+    pending = m_fifo[0].size();
+    expect_true(seen.size() == 0, "event offered during the stall");
+    expect_true(tally[Lapped][0] >= 12, $sformatf("%0d crossings lapped", tally[Lapped][0]));
+    expect_true(tally[Discard][0] == tally[Lapped][0], "laps and discarded hits differ");
+    expect_true(drops() == tally[Discard][0], "hits dropped other than by a lap");
+    expect_true(pending >= 6 && distance(m_closed, m_counter, 40) <= 32,
+                "pointer not held at the lap distance");
+
+    // the held hits leave as events, then layer 1 joins every crossing
     ready = 1'b1;
-    steps(20);
-    expect_true(tally[Late][1] == 1 && tally[Late][2] == 1, "hits taken with an empty window");
-    expect_true(tally[Order][0] == 1, "repeated crossing not dropped");
-    expect_true(drops() == 3, "unexpected drops");
-    expect_true(seen_event(10, (1 << 0) | (1 << 3)), "event 10 wrong");
+    first = -1;
+    for (int i = 0; i < 160; i++) begin
+      if (m_phase == 0 && m_counter % 5 == 0) drive_hit(0, m_counter);
+      if (first < 0 && distance(m_closed, m_counter, 40) <= 1) first = (m_counter + 1) % 40;
+      if (first >= 0 && m_phase == 0) drive_hit(1, m_counter);
+      step();
+    end
+    last = m_closed;
+    steps(10);
+    expect_true(seen.size() >= pending, "held hits not offered after the stall");
+    for (int i = 0; i < pending; i++) begin
+      expect_true(int'(seen[i].crossing) % 5 == 0 && seen[i].mask == 1, "held hit offered wrongly");
+    end
+    expect_true(first >= 0, "pointer never caught up");
+    for (int c = first; c != last; c = (c + 1) % 40) begin
+      expect_true(seen_event(c, (c % 5 == 0) ? 3 : 2), $sformatf("event %0d missing", c));
+    end
+    expect_true(drops() == tally[Discard][0] && total(Lapped) == tally[Lapped][0],
+                "hits dropped after the stall");
     end_test();
   endtask
 
@@ -830,20 +858,19 @@ module tb_ingest;
     return $urandom_range(4095);
   endfunction
 
-  task automatic test_random(int orbit, int hit_percent, int ready_percent);
+  task automatic test_random(int orbit, int hit_percent, int ready_percent, bit long_stalls = 0);
     int window = $urandom_range(7, 1);
     int hold = 0;
     int target;
-    begin_test(
-        $sformatf(
-        "random traffic, orbit %0d, hits %0d%%, ready %0d%%", orbit, hit_percent, ready_percent));
+    begin_test($sformatf("random traffic, orbit %0d, hits %0d%%, ready %0d%%%s", orbit,
+                         hit_percent, ready_percent, long_stalls ? ", stalls over an orbit" : ""));
     start(orbit, window, $urandom_range(3), 1);
     for (int i = 0; i < Cycles; i++) begin
-      // back-pressure in bursts, never long enough for the counter to lap
+      // back-pressure in bursts, some of them longer than an orbit
       if (hold > 0) hold--;
       else if ($urandom_range(99) >= ready_percent) hold = $urandom_range(12);
+      else if (long_stalls && $urandom_range(99) == 0) hold = $urandom_range(6 * orbit, orbit);
       ready = (hold == 0);
-      if (distance(m_closed, m_counter, model_orbit()) >= model_orbit() / 2) ready = 1'b1;
 
       target = pick_crossing(window);
       for (int l = 0; l < Layers; l++) begin
@@ -864,9 +891,11 @@ module tb_ingest;
     ready = 1'b1;
     steps(60);
     expect_true(total(Late) > 0 && total(Order) > 0 && seen.size() > 0, "random traffic too thin");
+    if (long_stalls) expect_true(total(Lapped) > 0, "no crossing lapped");
     end_test();
-    $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded",
-             seen.size(), total(Late), total(Order), total(Overflow), total(Flush), total(Discard));
+    $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded, %0d lapped",
+             seen.size(), total(Late), total(Order), total(Overflow), total(Flush), total(Discard),
+             total(Lapped));
   endtask
 
   // ==========================================================================
@@ -901,6 +930,8 @@ module tb_ingest;
     test_random(64, 5, 95);
     test_random(3564, 20, 70);
     test_random(3564, 50, 40);
+    test_random(37, 20, 80, 1);
+    test_random(120, 40, 70, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
