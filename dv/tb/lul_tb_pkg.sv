@@ -176,12 +176,19 @@ package lul_tb_pkg;
     int unsigned            setup_cycles;
     int unsigned            free_cycles;
     int unsigned            data_delay;
-    int unsigned            scl_glitch;
-    int unsigned            sda_pulse;
     bit                     idle;
     bit                     abort;
     longint                 sample_cycle;
+    longint                 rise_cycle;
     semaphore               lock;
+
+    // glitches, each of the given length in cycles, 0 for none
+    int unsigned            scl_glitch;      // SCL high in the low phase
+    int unsigned            scl_low_glitch;  // SCL low in the high phase
+    int unsigned            sda_pulse;       // SDA low late in the high phase of a one
+    int unsigned            sda_glitch;      // SDA inverted at sda_offset from the SCL rise
+    int                     sda_offset;
+    bit                     glitch_every_bit;
 
     function new(virtual lul_tb_if vif, bit [6:0] address);
       this.vif     = vif;
@@ -219,6 +226,15 @@ package lul_tb_pkg;
         end
       endcase
       data_delay = low_cycles / 2;
+    endfunction
+
+    function void clear_glitches();
+      scl_glitch       = 0;
+      scl_low_glitch   = 0;
+      sda_pulse        = 0;
+      sda_glitch       = 0;
+      sda_offset       = 0;
+      glitch_every_bit = 1'b0;
     endfunction
 
     task automatic wait_cycles(int unsigned count);
@@ -277,46 +293,60 @@ package lul_tb_pkg;
       idle = 1'b1;
     endtask
 
-    // A pending SCL glitch goes into the low phase. A pending SDA pulse goes
-    // into the second half of the high phase of a one, and ends less than 24
-    // cycles before SCL falls, so neither of its edges makes a START or STOP.
-    task automatic write_bit(bit value);
-      set_sda(value);
-      if (scl_glitch > 0) begin
-        wait_cycles(2);
-        set_scl(1'b1);
-        wait_cycles(scl_glitch);
-        set_scl(1'b0);
-        wait_cycles(low_cycles - data_delay - 2 - scl_glitch);
-        scl_glitch = 0;
-      end else wait_cycles(low_cycles - data_delay);
-      set_scl(1'b1);
-      wait_cycles(high_cycles / 2);
-      if (value && !abort && vif.sda !== 1'b1)
-        lul_log::error("I2C: SDA held low by the target during a controller bit");
-      if (sda_pulse > 0 && value) begin
-        wait_cycles(2);
-        set_sda(1'b0);
-        wait_cycles(sda_pulse);
-        set_sda(1'b1);
-        wait_cycles(high_cycles - high_cycles / 2 - 2 - sda_pulse);
-        sda_pulse = 0;
-      end else wait_cycles(high_cycles - high_cycles / 2);
+    // One clock period, built a cycle at a time from the data change. SCL
+    // rises after the rest of the low phase and falls after the high phase.
+    // A read releases SDA and samples it in the middle of the high phase.
+    task automatic clock_bit(bit value, bit read, output bit sampled);
+      int unsigned rest = low_cycles - data_delay;
+      int unsigned total = rest + high_cycles + data_delay;
+      bit          scl_level;
+      bit          sda_level;
+      int          t;
+
+      sampled = 1'b1;
+      for (t = 0; t < int'(total) && !abort; t++) begin
+        if (t == int'(rest)) rise_cycle = lul_log::now;
+        if (t == int'(rest + high_cycles / 2)) begin
+          sampled      = vif.sda === 1'b1;
+          sample_cycle = lul_log::now;
+          if (read && $isunknown(vif.sda)) lul_log::error("I2C: SDA unknown while read");
+          if (!read && value && vif.sda !== 1'b1)
+            lul_log::error("I2C: SDA held low by the target during a controller bit");
+        end
+        scl_level = t >= int'(rest) && t < int'(rest + high_cycles);
+        sda_level = read ? 1'b1 : value;
+        if (scl_glitch > 0 && t >= 2 && t < 2 + int'(scl_glitch)) scl_level = 1'b1;
+        if (scl_low_glitch > 0 && t >= int'(rest + high_cycles / 4) &&
+            t < int'(rest + high_cycles / 4 + scl_low_glitch))
+          scl_level = 1'b0;
+        if (sda_pulse > 0 && value && !read && t >= int'(rest + high_cycles / 2 + 2) &&
+            t < int'(rest + high_cycles / 2 + 2 + sda_pulse))
+          sda_level = 1'b0;
+        if (sda_glitch > 0 && t >= int'(rest) + sda_offset &&
+            t < int'(rest) + sda_offset + int'(sda_glitch))
+          sda_level = read ? 1'b0 : !value;
+        set_scl(scl_level);
+        set_sda(sda_level);
+        @(posedge vif.clk);
+      end
+      // SCL falls here when the data changes with the falling edge
       set_scl(1'b0);
-      wait_cycles(data_delay);
+      set_sda(read ? 1'b1 : value);
+      if (!glitch_every_bit) begin
+        scl_glitch     = 0;
+        scl_low_glitch = 0;
+        sda_pulse      = 0;
+        sda_glitch     = 0;
+      end
+    endtask
+
+    task automatic write_bit(bit value);
+      bit sampled;
+      clock_bit(value, 1'b0, sampled);
     endtask
 
     task automatic read_bit(output bit value);
-      set_sda(1'b1);
-      wait_cycles(low_cycles - data_delay);
-      set_scl(1'b1);
-      wait_cycles(high_cycles / 2);
-      value        = (vif.sda === 1'b1);
-      sample_cycle = lul_log::now;
-      if (!abort && $isunknown(vif.sda)) lul_log::error("I2C: SDA unknown while read");
-      wait_cycles(high_cycles - high_cycles / 2);
-      set_scl(1'b0);
-      wait_cycles(data_delay);
+      clock_bit(1'b1, 1'b1, value);
     endtask
 
     // SDA low for some cycles on an idle bus
