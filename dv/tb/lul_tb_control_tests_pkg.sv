@@ -39,6 +39,13 @@ package lul_tb_control_tests_pkg;
   localparam bit [6:0]  I2cAddressBase  = 7'h50;
   // verilog_format: on
 
+  // values of the software header, from the DPI-C file beside this one
+  import "DPI-C" function int lul_regs_found();
+  import "DPI-C" function int lul_regs_value(input string name, output longint value);
+  import "DPI-C" function longint lul_regs_drop_l(input int layer);
+  import "DPI-C" function longint lul_regs_road(input int road, input int index);
+  import "DPI-C" function longint lul_regs_param(input int address);
+
   function automatic void counter_names(output string names[$]);
     names = '{
         "LATE",
@@ -1426,6 +1433,172 @@ package lul_tb_control_tests_pkg;
   endclass
 
   // ==========================================================================
+  // reg_header
+  // ==========================================================================
+
+  // The software header against the register table, and its addresses
+  // through I2C
+  class test_reg_header extends lul_control_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    function bit value_of(string name, output longint value);
+      if (lul_regs_value(name, value)) return 1'b1;
+      lul_log::error($sformatf("header: %s not defined", name));
+      return 1'b0;
+    endfunction
+
+    function void expect_macro(string name, longint expected);
+      longint value;
+      if (!value_of(name, value)) return;
+      lul_log::check(value == expected, $sformatf(
+                     "header: %s is 0x%0x, expected 0x%0x", name, value, expected));
+    endfunction
+
+    // header address of a register, or -1
+    function int address_of(string name);
+      longint value;
+      if (!lul_regs_value({"LUL_REG_", name}, value)) return -1;
+      return int'(value);
+    endfunction
+
+    task automatic body();
+      string        names[$];
+      string        fields[$];
+      longint       value;
+      int           address;
+      byte unsigned data[$];
+      bit    [31:0] valid;
+      longint       last;
+      longint       at;
+
+      if (!lul_regs_found()) begin
+        lul_log::error("header: sw/lul_regs.h not found");
+        return;
+      end
+
+      // constants and addresses against the register table
+      expect_macro("LUL_I2C_ADDRESS_BASE", I2cAddressBase);
+      expect_macro("LUL_COUNTER_COUNT", AllCounters);
+      expect_macro("LUL_PARAM_BYTES", ParamBytes);
+      for (int a = 0; a <= 16'h0010; a++) begin
+        lul_reg_entry_t e = reg_entry(16'(a), env.copies);
+        if (e.access == AccessNone) continue;
+        expect_macro({"LUL_REG_", e.name}, a);
+        if (e.access == AccessRw) expect_macro({"LUL_RESET_", e.name}, e.reset);
+      end
+      counter_names(names);
+      foreach (names[i]) expect_macro({"LUL_REG_", names[i]}, counter_address(names[i]));
+      for (int l = 0; l < Layers; l++)
+        lul_log::check(lul_regs_drop_l(l) == counter_address("", l), $sformatf(
+                       "header: LUL_REG_DROP_L(%0d) is %0d", l, lul_regs_drop_l(l)));
+      for (int r = 0; r < Roads; r++)
+        for (int b = 0; b < 4; b++)
+          lul_log::check(lul_regs_road(r, b) == RegRoadBase + 4 * r + b, $sformatf(
+                         "header: LUL_REG_ROAD(%0d, %0d) is %0d", r, b, lul_regs_road(r, b)));
+      for (int a = 0; a < ParamBytes; a++)
+        lul_log::check(lul_regs_param(a) == RegParamBase + a, $sformatf(
+                       "header: LUL_REG_PARAM(%0d) is %0d", a, lul_regs_param(a)));
+      if (lul_regs_value("LUL_RESET_ROAD", value))
+        lul_log::check(value == 0, $sformatf("header: LUL_RESET_ROAD is %0d", value));
+      else lul_log::note("header: LUL_RESET_ROAD not defined, the road table resets to zero");
+      if (lul_regs_value("LUL_RESET_PARAM", value))
+        lul_log::check(value == 0, $sformatf("header: LUL_RESET_PARAM is %0d", value));
+      else lul_log::note("header: LUL_RESET_PARAM not defined, the banks reset to zero");
+
+      // field masks
+      fields = '{"CONTROL_ENABLE", "CONTROL_RELOAD", "CONTROL_CLEAR"};
+      foreach (fields[i]) expect_macro({"LUL_", fields[i]}, 1 << i);
+      fields = '{"STATUS_RELOAD_FAILED", "STATUS_WRITE_REFUSED", "STATUS_PARAM_DOUBLE",
+                 "STATUS_UNCORRECTABLE", "STATUS_INPUT_ERROR", "STATUS_CONFIG_ERROR",
+                 "STATUS_CAND_OVERFLOW", "STATUS_HIT_DROPPED"};
+      foreach (fields[i]) expect_macro({"LUL_", fields[i]}, 1 << i);
+      fields = '{"BANK_ACTIVE", "BANK_VALID", "BANK_CHECK", "BANK_HELD"};
+      foreach (fields[i]) expect_macro({"LUL_", fields[i]}, 1 << i);
+
+      // the block answers at the header's address
+      if (lul_regs_value("LUL_I2C_ADDRESS_BASE", value)) begin
+        env.i2c.address = 7'(value) | 7'(I2cAddressSel);
+        env.check_identity();
+        env.i2c.address = I2cAddressBase | 7'(I2cAddressSel);
+      end
+
+      // reset values read at the header's addresses
+      for (int a = 0; a <= 16'h0010; a++) begin
+        lul_reg_entry_t e = reg_entry(16'(a), env.copies);
+        if (e.access == AccessNone || address_of(e.name) < 0) continue;
+        read_one(16'(address_of(e.name)), e.reset, {"reset value at LUL_REG_", e.name});
+      end
+
+      // writes at the header's addresses read back at the table's
+      begin
+        string        rw_names [$] = '{"ALARM_MASK", "THRESHOLD", "MIN_HITS", "MIN_HT", "WINDOW",
+                                      "SCRUB", "CRC_LO", "CRC_HI"};
+        byte unsigned rw_values[$] = '{8'h3C, 8'h42, 8'd17, 8'd3, 8'd5, 8'd7, 8'h21, 8'h43};
+        foreach (rw_names[i]) begin
+          if (address_of(rw_names[i]) < 0) continue;
+          write_one(16'(address_of(rw_names[i])), rw_values[i], 1'b1, {"LUL_REG_", rw_names[i]});
+        end
+        read_expect(RegAlarmMask, '{8'h3C, 8'h42, 8'd17, 8'd3, 8'd5}, "written at header addresses");
+        read_expect(RegCrcLo, '{8'h21, 8'h43, 8'd7}, "written at header addresses");
+        if (address_of("ORBIT_LO") >= 0 && address_of("ORBIT_HI") >= 0) begin
+          write_one(16'(address_of("ORBIT_LO")), 8'hB8, 1'b1, "LUL_REG_ORBIT_LO");
+          write_one(16'(address_of("ORBIT_HI")), 8'h0B, 1'b1, "LUL_REG_ORBIT_HI");
+          read_expect(RegOrbitLo, '{8'hB8, 8'h0B}, "ORBIT written at header addresses");
+        end
+        env.set_orbit(DefaultOrbit);
+        env.configure(threshold, 8, 0, 1);
+        env.write_reg(RegScrub, 8'(ResetScrub));
+        env.set_alarm_mask(8'h00);
+        for (int b = 0; b < 4; b++)
+          if (lul_regs_road(9, b) >= 0)
+            write_one(16'(lul_regs_road(9, b)), 8'(b + 1), 1'b1, "LUL_REG_ROAD(9, b)");
+        read_expect(RegRoadBase + 16'(4 * 9), '{8'd1, 8'd2, 8'd3, 8'd4 & 8'h01},
+                    "ROAD_9 written at header addresses");
+        env.write_road(9, 0, 0, 0, 1'b0);
+      end
+      for (int k = 0; k < 5; k++) begin
+        int a = (k * 115) % ParamBytes;
+        if (lul_regs_param(a) < 0) continue;
+        write_one(16'(lul_regs_param(a)), 8'(a ^ 8'h5A), 1'b1, "LUL_REG_PARAM(a)");
+        read_one(RegParamBase + 16'(a), 8'(a ^ 8'h5A), "PARAM written at a header address");
+      end
+
+      // counters at the header's addresses: layer l drops l + 1 hits
+      bring_up(8, 0, 1);
+      at = env.cycle + 6;
+      for (int k = 0; k < Layers; k++)
+        for (int l = k; l < Layers; l++) env.schedule_hit(l, at + k, late_hit());
+      env.wait_until(at + Layers + 4);
+      for (int l = 0; l < Layers; l++) begin
+        int unsigned count;
+        if (lul_regs_drop_l(l) < 0) continue;
+        env.read_counter(16'(lul_regs_drop_l(l)), count);
+        lul_log::check(count == l + 1, $sformatf("DROP_L at LUL_REG_DROP_L(%0d) reads %0d", l,
+                                                 count));
+      end
+      if (address_of("LATE") >= 0) begin
+        int unsigned count;
+        env.read_counter(16'(address_of("LATE")), count);
+        lul_log::check(count == 528, $sformatf("LUL_REG_LATE reads %0d, expected 528", count));
+      end
+      if (address_of("STATUS") >= 0 && lul_regs_value("LUL_STATUS_HIT_DROPPED", value)) begin
+        read_one(16'(address_of("STATUS")), 8'(value), "STATUS at LUL_REG_STATUS");
+        write_one(16'(address_of("STATUS")), 8'(value), 1'b1, "LUL_STATUS_HIT_DROPPED");
+        read_one(RegStatus, 8'h00, "STATUS after a write of LUL_STATUS_HIT_DROPPED");
+        env.status_cleared[StHitDropped] = 1'b1;
+      end
+      if (address_of("BANK") >= 0 && lul_regs_value("LUL_BANK_VALID", value)) begin
+        longint active;
+        if (lul_regs_value("LUL_BANK_ACTIVE", active))
+          read_one(16'(address_of("BANK")), 8'(value | active), "BANK at LUL_REG_BANK");
+      end
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -1441,7 +1614,12 @@ package lul_tb_control_tests_pkg;
       test_i2c_speed          i2c_speed;
       test_reset_cut_i2c      reset_cut_i2c;
       test_reset_cut_traffic  reset_cut_traffic;
+      test_reg_header         reg_header;
       case (name)
+        "reg_header": begin
+          reg_header = new(env);
+          return reg_header;
+        end
         "counters_hits": begin
           counters_hits = new(env);
           return counters_hits;
