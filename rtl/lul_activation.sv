@@ -12,6 +12,7 @@ module lul_activation
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  lul_issue_t              sums_next_i,
     input  lul_sums_t               sums_i,
     input  lul_c_vec_t  [Slots-1:0] c_committed_i,
     input  logic        [      7:0] threshold_i,
@@ -29,8 +30,11 @@ module lul_activation
   localparam int unsigned CellRoundWidth = CellAccWidth - CellShift;
   localparam int unsigned HiddenAccWidth = SigWidth + 1 + CellWidth;
   localparam int unsigned HiddenShift = SigFrac + CellFrac - ActFrac;
-  localparam int unsigned HiddenRoundWidth = HiddenAccWidth - HiddenShift;
+  localparam int unsigned HiddenRoundWidth = ActWidth + 1;  // o * clip(c) stays within +-512
   localparam int unsigned ScoreShift = SigFrac - ScoreWidth;
+  localparam int unsigned CellDigits = CellWidth / 2;
+  localparam int unsigned CellRows = CellDigits + 1 + SigWidth + 1;  // f * c, i * g, half
+  localparam int unsigned HiddenRows = SigWidth + 1;  // o * clip(c), half
 
   typedef logic [SigWidth-1:0] sigmoid_t;
   typedef logic signed [SigWidth:0] sigmoid_signed_t;
@@ -43,31 +47,63 @@ module lul_activation
   typedef logic signed [HiddenRoundWidth-1:0] hidden_round_t;
   typedef logic signed [ActWidth-1:0] hidden_t;
 
-  localparam sum_t SigmoidOne = sum_t'(1) <<< SigFrac;
-  localparam sum_t SigmoidHalf = sum_t'(1) <<< (SigFrac - 1);
+  // radix-4 digit of a multiplier: -2, -1, 0, 1 or 2
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+
   localparam sum_t TanhOne = sum_t'(1) <<< TanhFrac;
+  localparam sigmoid_t SigmoidOne = sigmoid_t'(1) << SigFrac;
   localparam cell_acc_t CellHalf = cell_acc_t'(1) <<< (CellShift - 1);
   localparam cell_round_t CellMax = cell_round_t'((1 << (CellWidth - 1)) - 1);
   localparam cell_round_t CellMin = -cell_round_t'(1 << (CellWidth - 1));
-  localparam cell_t CellClip = cell_t'(1) <<< CellFrac;
+  localparam cell_round_t CellClip = cell_round_t'(1) <<< CellFrac;
   localparam hidden_acc_t HiddenHalf = hidden_acc_t'(1) <<< (HiddenShift - 1);
-  localparam hidden_round_t HiddenMax = hidden_round_t'((1 << (ActWidth - 1)) - 1);
-  localparam hidden_round_t HiddenMin = -hidden_round_t'(1 << (ActWidth - 1));
   localparam sigmoid_t ScoreHalf = sigmoid_t'(1) << (ScoreShift - 1);
   localparam logic [ScoreWidth:0] ScoreMax = {1'b0, {ScoreWidth{1'b1}}};
 
-  function automatic sigmoid_t hard_sigmoid(sum_t z);
-    sum_t shifted = z + SigmoidHalf;
-    if (shifted < 0) return '0;
-    if (shifted > SigmoidOne) return sigmoid_t'(SigmoidOne);
-    return sigmoid_t'(shifted);
+  // Between the clip points z + 1/2 differs from z in bits 15 and 16 only.
+  function automatic sigmoid_t hard_sigmoid(sigmoid_t z, logic low, logic high);
+    if (low) return '0;
+    if (high) return SigmoidOne;
+    return {z[SigWidth-1:SigFrac-1] + 2'd1, z[SigFrac-2:0]};
   endfunction
 
-  function automatic tanh_t hard_tanh(sum_t z);
-    if (z < -TanhOne) return tanh_t'(-TanhOne);
-    if (z > TanhOne) return tanh_t'(TanhOne);
-    return tanh_t'(z);
+  function automatic digit_t booth_digit(logic [2:0] bits);
+    booth_digit.negative = bits[2];
+    booth_digit.one      = bits[1] ^ bits[0];
+    booth_digit.two      = (bits == 3'b100) || (bits == 3'b011);
   endfunction
+
+  function automatic tanh_t hard_tanh(tanh_t z, logic low, logic high);
+    if (low) return tanh_t'(-TanhOne);
+    if (high) return tanh_t'(TanhOne);
+    return z;
+  endfunction
+
+  // ==========================================================================
+  // Committed c, one stage early
+  // ==========================================================================
+
+  // The unit is known in the adder-tree stage, so its c is picked there and held as radix-4
+  // digits. A commit never lands between the two stages of a result that is kept.
+  cell_t                   cell_previous;
+  digit_t [CellDigits-1:0] cell_digits_d;
+  digit_t [CellDigits-1:0] cell_digits_q;
+
+  always_comb begin
+    cell_previous = c_committed_i[sums_next_i.tag.slot][sums_next_i.tag.unit];
+    for (int unsigned j = 0; j < CellDigits; j++) begin
+      cell_digits_d[j] = booth_digit({cell_previous[2*j+1], cell_previous[2*j],
+                                      (j == 0) ? 1'b0 : cell_previous[2*j-1]});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sums_next_i.valid) cell_digits_q <= cell_digits_d;
+  end
 
   // ==========================================================================
   // A stage: gates and cell update
@@ -75,13 +111,13 @@ module lul_activation
 
   logic            [     Gates-1:0][SumWidth-1:0] gate_sum;
   sigmoid_t                                       input_gate;
-  sigmoid_signed_t                                forget_gate;
+  sigmoid_t                                       forget_gate;
   tanh_t                                          candidate;
   sigmoid_t                                       output_gate;
-  cell_t                                          cell_previous;
   cell_acc_t                                      cell_acc;
   cell_round_t                                    cell_round;
   cell_t                                          cell_d;
+  cell_t                                          cell_clipped_d;
   sigmoid_t                                       score_acc;
   logic            [  ScoreWidth:0]               score_round;
   logic            [ScoreWidth-1:0]               score_d;
@@ -89,25 +125,59 @@ module lul_activation
 
   // A head result must leave h and c at zero, so f, g and o are forced to zero ahead of the products.
   always_comb begin
-    gate_sum      = sums_i.sum;
-    input_gate    = hard_sigmoid(gate_sum[0]);
-    forget_gate   = sums_i.tag.head ? '0 : sigmoid_signed_t'(hard_sigmoid(gate_sum[1]));
-    candidate     = sums_i.tag.head ? '0 : hard_tanh(gate_sum[2]);
-    output_gate   = sums_i.tag.head ? '0 : hard_sigmoid(gate_sum[3]);
-    cell_previous = c_committed_i[sums_i.tag.slot][sums_i.tag.unit];
+    gate_sum    = sums_i.sum;
+    input_gate  = hard_sigmoid(gate_sum[0][SigWidth-1:0], sums_i.low[0], sums_i.high[0]);
+    forget_gate = hard_sigmoid(gate_sum[1][SigWidth-1:0], sums_i.low[1] || sums_i.tag.head,
+                               sums_i.high[1]);
+    candidate   = sums_i.tag.head ? '0
+                                  : hard_tanh(gate_sum[2][TanhWidth-1:0], sums_i.low[2], sums_i.high[2]);
+    output_gate = hard_sigmoid(gate_sum[3][SigWidth-1:0], sums_i.low[3] || sums_i.tag.head,
+                               sums_i.high[3]);
   end
 
-  // Rounding adds half and clears the result LSB when the dropped bits come out zero, which
-  // gives half to even without a second carry chain.
+  // f * c takes a row per digit of c, i * g a row per bit of i. All rows and the rounding
+  // constant meet in one carry-save tree ahead of a single prefix adder. Rounding adds half and
+  // clears the result LSB when the dropped bits come out zero, which gives half to even without
+  // a second carry chain.
+  logic      [CellRows-1:0][CellAccWidth-1:0] cell_rows;
+  cell_acc_t                                  cell_negate;
+
   always_comb begin
-    cell_acc = ((forget_gate * cell_previous) <<< ForgetShift)
-             + (sigmoid_signed_t'(input_gate) * candidate) + CellHalf;
+    cell_negate = '0;
+    for (int unsigned j = 0; j < CellDigits; j++) begin
+      cell_rows[j] = ((cell_acc_t'(forget_gate) & {CellAccWidth{cell_digits_q[j].one}})
+                   | ((cell_acc_t'(forget_gate) <<< 1) & {CellAccWidth{cell_digits_q[j].two}}))
+                   ^ {CellAccWidth{cell_digits_q[j].negative}};
+      cell_rows[j] = cell_rows[j] << (2 * j + ForgetShift);
+      cell_negate[2*j+ForgetShift] = cell_digits_q[j].negative;
+    end
+    cell_rows[CellDigits] = cell_negate;
+    for (int unsigned k = 0; k < SigWidth; k++) begin
+      cell_rows[CellDigits+1+k] = (cell_acc_t'(candidate) <<< k) & {CellAccWidth{input_gate[k]}};
+    end
+    cell_rows[CellRows-1] = CellHalf;
+  end
+
+  lul_row_sum #(
+      .Width(CellAccWidth),
+      .Rows (CellRows)
+  ) u_cell_sum (
+      .rows_i(cell_rows),
+      .sum_o (cell_acc)
+  );
+
+  always_comb begin
     cell_round = cell_round_t'(cell_acc >>> CellShift);
     if (cell_acc[CellShift-1:0] == '0) cell_round[0] = 1'b0;
 
     if (cell_round > CellMax) cell_d = cell_t'(CellMax);
     else if (cell_round < CellMin) cell_d = cell_t'(CellMin);
     else cell_d = cell_t'(cell_round);
+
+    // Clipping the rounded value directly gives the same as clipping the saturated c.
+    if (cell_round > CellClip) cell_clipped_d = cell_t'(CellClip);
+    else if (cell_round < -CellClip) cell_clipped_d = cell_t'(-CellClip);
+    else cell_clipped_d = cell_t'(cell_round);
   end
 
   // head score
@@ -126,13 +196,14 @@ module lul_activation
   // V registers
   // ==========================================================================
 
-  logic                      result_valid_q;
-  lul_tag_t                  result_tag_q;
-  logic                      result_param_error_q;
-  sigmoid_t                  output_gate_q;
-  cell_t                     cell_q;
-  logic     [ScoreWidth-1:0] score_q;
-  logic                      decision_q;
+  logic                                     result_valid_q;
+  lul_tag_t                                 result_tag_q;
+  logic                                     result_param_error_q;
+  sigmoid_t                                 output_gate_q;
+  cell_t                                    cell_q;
+  cell_t                                    cell_clipped_q;
+  logic                    [ScoreWidth-1:0] score_q;
+  logic                                     decision_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) result_valid_q <= 1'b0;
@@ -145,6 +216,7 @@ module lul_activation
       result_param_error_q <= sums_i.param_error;
       output_gate_q        <= output_gate;
       cell_q               <= cell_d;
+      cell_clipped_q       <= cell_clipped_d;
       score_q              <= score_d;
       decision_q           <= decision_d;
     end
@@ -156,23 +228,38 @@ module lul_activation
   // V stage: hidden output
   // ==========================================================================
 
-  cell_t         cell_clipped;
-  hidden_acc_t   hidden_acc;
-  hidden_round_t hidden_round;
-  hidden_t       hidden;
+  logic          [HiddenRows-1:0][HiddenAccWidth-1:0] hidden_rows;
+  hidden_acc_t                                        hidden_acc;
+  hidden_round_t                                      hidden_round;
+  hidden_t                                            hidden;
 
+  // a row per bit of o
   always_comb begin
-    if (cell_q > CellClip) cell_clipped = CellClip;
-    else if (cell_q < -CellClip) cell_clipped = -CellClip;
-    else cell_clipped = cell_q;
+    for (int unsigned k = 0; k < SigWidth; k++) begin
+      hidden_rows[k] = (hidden_acc_t'(cell_clipped_q) <<< k) & {HiddenAccWidth{output_gate_q[k]}};
+    end
+    hidden_rows[HiddenRows-1] = HiddenHalf;
+  end
 
-    hidden_acc   = (sigmoid_signed_t'(output_gate_q) * cell_clipped) + HiddenHalf;
+  lul_row_sum #(
+      .Width(HiddenAccWidth),
+      .Rows (HiddenRows)
+  ) u_hidden_sum (
+      .rows_i(hidden_rows),
+      .sum_o (hidden_acc)
+  );
+
+  // |o x clip(c)| is at most 2^26, so the rounded value needs one bit above h and only +512
+  // saturates.
+  always_comb begin
     hidden_round = hidden_round_t'(hidden_acc >>> HiddenShift);
     if (hidden_acc[HiddenShift-1:0] == '0) hidden_round[0] = 1'b0;
 
-    if (hidden_round > HiddenMax) hidden = hidden_t'(HiddenMax);
-    else if (hidden_round < HiddenMin) hidden = hidden_t'(HiddenMin);
-    else hidden = hidden_t'(hidden_round);
+    if (hidden_round[ActWidth] != hidden_round[ActWidth-1]) begin
+      hidden = {hidden_round[ActWidth], {(ActWidth - 1) {!hidden_round[ActWidth]}}};
+    end else begin
+      hidden = hidden_round[ActWidth-1:0];
+    end
   end
 
   always_comb begin
@@ -197,9 +284,19 @@ module lul_activation
   assert property (@(posedge clk_i) disable iff (!rst_ni) sums_i.valid |-> !$isunknown(sums_i));
 
   state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_i.valid |-> !$isunknown(
-      {cell_previous, threshold_i}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sums_next_i.valid |-> !$isunknown(c_committed_i[sums_next_i.tag.slot]));
+
+  threshold_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sums_i.valid |-> !$isunknown(threshold_i));
+
+  next_announces_sums :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sums_next_i.valid |=> sums_i.valid && sums_i.tag == $past(sums_next_i.tag));
+
+  sums_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_i.valid |-> $past(sums_next_i.valid));
 
   head_leaves_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

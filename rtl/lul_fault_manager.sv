@@ -368,17 +368,11 @@ module lul_fault_manager
   // Latest h of each copy
   // ==========================================================================
 
-  // Unit 7 is taken from the result port, because the next step reads h in the cycle it arrives.
-  for (genvar c = 0; c < Copies; c++) begin : g_latest
-    for (genvar s = 0; s < Slots; s++) begin : g_slot
-      logic forward;
-
-      assign forward = accept[c] && (result_i[c].tag.slot == 1'(s)) && !result_i[c].tag.head
-                       && (result_i[c].tag.unit == '1) && (result_i[c].tag.pass == LastPass);
-
-      always_comb begin
+  // The MAC array reads unit 7 a cycle after the other units, once it is written here.
+  always_comb begin
+    for (int c = 0; c < Copies; c++) begin
+      for (int s = 0; s < Slots; s++) begin
         for (int u = 0; u < Units; u++) h_latest_o[c][s][u] = step_q[s][latest_buffer(1'(c))][u].h;
-        if (forward) h_latest_o[c][s][Units-1] = result_i[c].h;
       end
     end
   end

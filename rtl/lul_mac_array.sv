@@ -21,6 +21,7 @@ module lul_mac_array
     // The corrected flag is reported by the parameter store itself.
     input  lul_fetch_rsp_t             fetch_i,
     // verilator lint_on UNUSEDSIGNAL
+    output lul_issue_t                 sums_next_o,
     output lul_sums_t                  sums_o,
     output logic                       busy_o
 );
@@ -33,11 +34,15 @@ module lul_mac_array
   localparam int unsigned BiasByte = Lanes;  // gate biases follow the 48 weights
   localparam int unsigned HeadBiasByte = Units;  // head bias follows the 8 head weights
   localparam int unsigned BiasShift = ActFrac;
+  localparam int unsigned TanhGate = 2;
 
   typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ActWidth-1:0] activation_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+
+  localparam sum_t SigmoidEdge = sum_t'(1) <<< (SigFrac - 1);  // z of 2, hardsigmoid at 1
+  localparam sum_t TanhEdge = sum_t'(1) <<< TanhFrac;
 
   // product held by a lane, constant arguments only
   function automatic int unsigned lane_product(int unsigned lane, int unsigned rotation);
@@ -89,8 +94,7 @@ module lul_mac_array
     end
   end
 
-  // Unit 7 of h_latest_i arrives late from the activation stage, so the h source is an
-  // AND-OR with selects decoded from the tag and the activations are stored unrotated.
+  // h source as an AND-OR, selects decoded from the tag
   always_comb begin
     from_latest = (issue_i.tag.h_src == HSrcLatest);
     for (int unsigned s = 0; s < Slots; s++) begin
@@ -163,17 +167,33 @@ module lul_mac_array
     end
   end
 
+  // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
+  // so the step's first multiply cycle reads it from there and the lane register takes it then.
+  // This keeps the forwarding multiplexers out of the activation stage.
+  logic        late_hidden;
+  activation_t late_hidden_value;
+  activation_t multiply_activation[Inputs];
+
+  assign late_hidden = mul_valid_q && mul_tag_q.step_first && (mul_tag_q.h_src == HSrcLatest);
+  assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
+
   // Activations stay for the whole step, only its first cycle loads them.
   always_ff @(posedge clk_i) begin
     if (issue_i.valid && issue_i.tag.step_first) input_activation_q <= input_activation;
+    else if (late_hidden) input_activation_q[Inputs-1] <= late_hidden_value;
+  end
+
+  always_comb begin
+    multiply_activation = input_activation_q;
+    if (late_hidden) multiply_activation[Inputs-1] = late_hidden_value;
   end
 
   // rotate activations onto lanes
   always_comb begin
     for (int unsigned k = 0; k < Inputs; k++) begin
       for (int unsigned m = 0; m < Gates; m++) begin
-        lane_activation[Gates*k+m] = lane_shift_q[m] ? input_activation_q[next_input(k)] :
-            input_activation_q[k];
+        lane_activation[Gates*k+m] = lane_shift_q[m] ? multiply_activation[next_input(k)] :
+            multiply_activation[k];
       end
     end
   end
@@ -195,6 +215,8 @@ module lul_mac_array
   weight_t                            sum_bias_q        [Gates];
   sum_t                               group_sum         [Gates];
   logic     [Gates-1:0][SumWidth-1:0] gate_sum_d;
+  logic     [Gates-1:0]               clip_low_d;
+  logic     [Gates-1:0]               clip_high_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sum_valid_q <= 1'b0;
@@ -231,6 +253,18 @@ module lul_mac_array
     end
   end
 
+  // The clip points are compared here, where there is time, so the activation starts its
+  // products from registers.
+  always_comb begin
+    for (int unsigned g = 0; g < Gates; g++) begin
+      clip_low_d[g]  = $signed(gate_sum_d[g]) < ((g == TanhGate) ? -TanhEdge : -SigmoidEdge);
+      clip_high_d[g] = $signed(gate_sum_d[g]) > ((g == TanhGate) ? TanhEdge : SigmoidEdge);
+    end
+  end
+
+  // The activation picks the committed c of this bundle a cycle ahead of its sums.
+  assign sums_next_o = '{valid: sum_valid_q, tag: sum_tag_q};
+
   // ==========================================================================
   // Sum registers
   // ==========================================================================
@@ -239,6 +273,8 @@ module lul_mac_array
   lul_tag_t out_tag_q;
   logic out_param_error_q;
   logic [Gates-1:0][SumWidth-1:0] gate_sum_q;
+  logic [Gates-1:0] clip_low_q;
+  logic [Gates-1:0] clip_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) out_valid_q <= 1'b0;
@@ -250,6 +286,8 @@ module lul_mac_array
       out_tag_q         <= sum_tag_q;
       out_param_error_q <= sum_param_error_q;
       gate_sum_q        <= gate_sum_d;
+      clip_low_q        <= clip_low_d;
+      clip_high_q       <= clip_high_d;
     end
   end
 
@@ -258,6 +296,8 @@ module lul_mac_array
     sums_o.tag         = out_tag_q;
     sums_o.param_error = out_param_error_q;
     sums_o.sum         = gate_sum_q;
+    sums_o.low         = clip_low_q;
+    sums_o.high        = clip_high_q;
   end
 
   // ==========================================================================

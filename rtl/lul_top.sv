@@ -280,6 +280,7 @@ module lul_top
   lul_h_vec_t   [Slots-1:0]             h_committed;
   lul_c_vec_t   [Slots-1:0]             c_committed;
   lul_h_vec_t   [Copies-1:0][Slots-1:0] h_latest;
+  lul_issue_t   [Copies-1:0]            sums_next;
   lul_sums_t    [Copies-1:0]            sums;
   lul_result_t  [Copies-1:0]            results;
 
@@ -308,13 +309,14 @@ module lul_top
       .h_latest_i   (h_latest[copy]),
       .fetch_o      (fetch_req[copy]),
       .fetch_i      (fetch_rsp[copy]),
+      .sums_next_o  (sums_next[copy]),
       .sums_o       (sums[copy]),
       .busy_o       (mac_busy)
     );
 
     lul_clock_gate u_activation_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (sums[copy].valid | activation_busy),
+      .enable_i     (sums_next[copy].valid | sums[copy].valid | activation_busy),
       .test_enable_i(1'b0),
       .clk_o        (activation_clk)
     );
@@ -324,6 +326,7 @@ module lul_top
     ) u_activation (
       .clk_i        (activation_clk),
       .rst_ni       (rst_n),
+      .sums_next_i  (sums_next[copy]),
       .sums_i       (sums[copy]),
       .c_committed_i(c_committed),
       .threshold_i  (config_q.threshold),

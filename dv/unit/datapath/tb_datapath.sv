@@ -84,6 +84,7 @@ module tb_datapath;
   logic           [ScoreWidth-1:0] threshold;
   lul_fetch_req_t                  fetch_req;
   lul_fetch_rsp_t                  fetch_rsp;
+  lul_issue_t                      sums_next;
   lul_sums_t                       sums;
   lul_result_t                     result;
   logic                            mac_clk;
@@ -107,13 +108,14 @@ module tb_datapath;
       .h_latest_i   (h_latest),
       .fetch_o      (fetch_req),
       .fetch_i      (fetch_rsp),
+      .sums_next_o  (sums_next),
       .sums_o       (sums),
       .busy_o       (mac_busy)
   );
 
   lul_clock_gate u_activation_clock_gate (
       .clk_i        (clk),
-      .enable_i     (sums.valid | activation_busy),
+      .enable_i     (sums_next.valid | sums.valid | activation_busy),
       .test_enable_i(1'b0),
       .clk_o        (activation_clk)
   );
@@ -121,6 +123,7 @@ module tb_datapath;
   lul_activation u_activation (
       .clk_i        (activation_clk),
       .rst_ni       (rst_n),
+      .sums_next_i  (sums_next),
       .sums_i       (sums),
       .c_committed_i(c_committed),
       .threshold_i  (threshold),
@@ -240,6 +243,8 @@ module tb_datapath;
                                                input logic [RowDataBits-1:0] row, input int due);
     sums_expect_t                           expected;
     logic         [Gates-1:0][SumWidth-1:0] gate_sum;
+    logic         [Gates-1:0]               clip_low;
+    logic         [Gates-1:0]               clip_high;
     longint                                 z;
 
     for (int g = 0; g < Gates; g++) begin
@@ -254,6 +259,8 @@ module tb_datapath;
         for (int k = 0; k < Inputs; k++) z += row_byte(row, 4 * k + g) * activation_model[k];
       end
       gate_sum[g] = SumWidth'(z);
+      clip_low[g] = (g == 2) ? (z < -16384) : (z < -32768);
+      clip_high[g] = (g == 2) ? (z > 16384) : (z > 32768);
     end
 
     expected.due              = due;
@@ -263,6 +270,8 @@ module tb_datapath;
     expected.sums.tag         = entry.tag;
     expected.sums.param_error = entry.fetch_error;
     expected.sums.sum         = gate_sum;
+    expected.sums.low         = clip_low;
+    expected.sums.high        = clip_high;
     return expected;
   endfunction
 
@@ -566,6 +575,13 @@ module tb_datapath;
   int                                            idle_run;
   logic           [     Gates-1:0][SumWidth-1:0] group_sums    [int];
   logic           [HiddenBits-1:0]               group_results [int];
+  lul_issue_t                                    announced;
+  plan_t                                         deferred;
+  logic           [ RowDataBits-1:0]             deferred_row;
+  int                                            deferred_due;
+  bit                                            deferred_late;
+  bit                                            deferred_valid;
+  lul_c_vec_t     [     Slots-1:0]               c_announced;
 
   // the part of a result that rotation must not change
   function automatic logic [HiddenBits-1:0] result_value(input lul_result_t value);
@@ -603,6 +619,15 @@ module tb_datapath;
     if (issue.valid && idle_run >= 4) cover_issue_after_close++;
     idle_run = issue.valid ? 0 : idle_run + 1;
 
+    // The issue of the previous cycle reads unit 7 of the newest h in this one.
+    if (deferred_valid) begin
+      if (deferred_late) begin
+        activation_model[Inputs-1] = longint'($signed(h_latest[deferred.tag.slot][Units-1]));
+      end
+      sums_queue.push_back(expect_sums(deferred, deferred_row, deferred_due));
+      deferred_valid = 1'b0;
+    end
+
     // reference for the issue of this cycle
     if (issue.valid) begin
       if (current.tag.step_first) begin
@@ -616,7 +641,11 @@ module tb_datapath;
         end
       end
       cover_rotation[current.tag.rotation]++;
-      sums_queue.push_back(expect_sums(current, param_row[current.tag.bank][row], cycle + 3));
+      deferred       = current;
+      deferred_row   = param_row[current.tag.bank][row];
+      deferred_due   = cycle + 3;
+      deferred_late  = current.tag.step_first && (current.tag.h_src == HSrcLatest);
+      deferred_valid = 1'b1;
     end
     issue_history = {issue_history[1:0], issue.valid};
 
@@ -639,13 +668,20 @@ module tb_datapath;
         end
       end
 
-      c_slot          = c_committed[expected_sums.sums.tag.slot];
+      check(announced.valid === 1'b1 && announced.tag === expected_sums.sums.tag, $sformatf(
+            "cycle %0d: sums announced as %h", cycle, announced));
+
+      // The unit's c is read in the cycle that announces the sums.
+      c_slot          = c_announced[expected_sums.sums.tag.slot];
       c_previous      = longint'($signed(c_slot[expected_sums.sums.tag.unit]));
       expected_result = expect_result(expected_sums, c_previous, threshold);
       result_queue.push_back(expected_result);
     end else begin
       check(sums.valid === 1'b0, $sformatf("cycle %0d: unexpected sums", cycle));
+      check(announced.valid === 1'b0, $sformatf("cycle %0d: sums announced, none due", cycle));
     end
+    announced   = sums_next;
+    c_announced = c_committed;
 
     // results
     if (result_due) begin
@@ -671,7 +707,8 @@ module tb_datapath;
   // Inputs of the next cycle
   // ==========================================================================
 
-  int hold_cycles = 0;
+  int    hold_cycles = 0;
+  plan_t last_driven;
 
   task automatic drive(input bit running);
     plan_t                                     entry;
@@ -704,11 +741,17 @@ module tb_datapath;
       h_next[0][s] = random_h();
       h_next[1][s] = random_h();
     end
+    // Unit 7 of the newest h is presented only in the cycle after the issue, when it is read.
     if (entry.valid && entry.drive_inputs) begin
       x_next = entry.x;
       source = (entry.tag.h_src == HSrcLatest);
       h_next[source][entry.tag.slot] = entry.h;
+      if (source) h_next[1][entry.tag.slot][Units-1] = random_activation();
     end
+    if (last_driven.valid && last_driven.drive_inputs && last_driven.tag.h_src == HSrcLatest) begin
+      h_next[1][last_driven.tag.slot][Units-1] = last_driven.h[Units-1];
+    end
+    last_driven = entry;
     x_vec <= x_next;
     for (int s = 0; s < Slots; s++) begin
       h_committed[s] <= h_next[0][s];
@@ -780,6 +823,10 @@ module tb_datapath;
     threshold       = '0;
     issue_history   = '0;
     idle_run        = 0;
+    announced       = '0;
+    deferred_valid  = 1'b0;
+    last_driven     = idle_entry(1'b0);
+    c_announced     = '0;
 
     rst_n           = 1'b0;
     repeat (3) @(negedge clk);

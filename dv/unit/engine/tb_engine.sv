@@ -644,6 +644,7 @@ module tb_engine;
         cell_mask_t flip;
         logic       drop;
         logic       param_error;
+        logic [CellWidth-1:0] c;
       } stage_t;
 
       stage_t      fetch_q;
@@ -653,6 +654,8 @@ module tb_engine;
       lul_x_vec_t  held_x;
       lul_h_vec_t  held_h;
       int          held_layer;
+      stage_t      fetched;
+      stage_t      summed;
 
       assign result[copy] = result_q;
 
@@ -705,9 +708,26 @@ module tb_engine;
               end
             end
           end
+          // I: unit 7 of the newest h is read one cycle after the step's first issue
+          fetched = fetch_q;
+          if (fetch_q.valid) begin
+            if (fetch_q.tag.step_first) begin
+              if (fetch_q.tag.h_src == HSrcLatest) begin
+                fetched.h[Units-1] = h_latest[copy][fetch_q.tag.slot][Units-1];
+              end
+              if (!(issue.valid && issue.tag.step_first)) held_h <= fetched.h;
+            end else begin
+              fetched.h = held_h;
+            end
+          end
+
+          // M: the unit's committed c is read a cycle ahead of the cell update
+          summed = multiply_q;
+          if (multiply_q.valid) summed.c = c_committed[multiply_q.tag.slot][multiply_q.tag.unit];
+
           fetch_q    <= issued;
-          multiply_q <= fetch_q;
-          sum_q      <= multiply_q;
+          multiply_q <= fetched;
+          sum_q      <= summed;
 
           // A: cell state read in this cycle, result shown in the next
           out = '0;
@@ -718,8 +738,12 @@ module tb_engine;
             if (sum_q.tag.head) begin
               {out.score, out.decision} = head_score(sum_q.h) ^ sum_q.flip[ScoreWidth:0];
             end else begin
-              next = unit_step(sum_q.tag.unit, sum_q.x, sum_q.h,
-                               c_committed[sum_q.tag.slot][sum_q.tag.unit]) ^ sum_q.flip;
+              if (sum_q.tag.gen == slot_gen[sum_q.tag.slot]
+                  && sum_q.c != c_committed[sum_q.tag.slot][sum_q.tag.unit]) begin
+                fail($sformatf("c of slot %0d unit %0d changed between its read and the update",
+                               sum_q.tag.slot, sum_q.tag.unit));
+              end
+              next = unit_step(sum_q.tag.unit, sum_q.x, sum_q.h, sum_q.c) ^ sum_q.flip;
               out.h = next[ActWidth+CellWidth-1:CellWidth];
               out.c = next[CellWidth-1:0];
             end
