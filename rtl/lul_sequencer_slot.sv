@@ -127,6 +127,30 @@ module lul_sequencer_slot
     step_input_t previous;    // step before the current one, rerun if the current one is squashed
   } records_t;
 
+  typedef struct packed {
+    logic       ready;
+    logic       head;
+    logic [1:0] pass;
+    lul_hsrc_e  h_src;
+  } chunk_t;
+
+  // next chunk offered from a control state, with the abort and squash of the cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chunk_t chunk_of(control_t control, logic abort_now, logic squash_now,
+                                      logic more, logic record_ok, logic hold_done,
+                                      logic issue_busy);
+  /* verilator lint_on UNUSEDSIGNAL */
+    chunk_t chunk;
+    chunk.pass  = control.pass;
+    chunk.head  = (control.pass == 2'd0) ? !(more || control.replay) : control.head_phase;
+    chunk.h_src = (control.pass == 2'd0 && !control.first && !control.rerun) ? HSrcLatest
+                                                                               : HSrcCommitted;
+    chunk.ready = (control.state == SlotRun) && !abort_now && (squash_now || hold_done);
+    if (control.pass == 2'd0 && !chunk.head && !control.replay && !record_ok) chunk.ready = 1'b0;
+    if (issue_busy && !squash_now) chunk.ready = 1'b0;
+    return chunk;
+  endfunction
+
   // lowest set bit of a layer mask
   function automatic logic [LayerWidth-1:0] lowest_layer(logic [Layers-1:0] mask);
     lowest_layer = '0;
@@ -141,6 +165,12 @@ module lul_sequencer_slot
 
   control_t              control_q;
   control_t              control_v;
+  control_t              control_clean;
+  control_t              control_squash;
+  chunk_t                chunk_clean;
+  chunk_t                chunk_mismatch;
+  chunk_t                chunk;
+  logic                  issue_busy;
   control_t              control_d;
   timer_t                timer_q;
   timer_t                timer_d;
@@ -257,8 +287,10 @@ module lul_sequencer_slot
   logic        verdict_hit;
   logic        verdict_due;
   logic        verdict_lost;
-  logic        verdict_bad;
   logic        verdict_early_head;
+  logic        abort_clean;
+  logic        abort_mismatch;
+  logic        squash_mismatch;
   logic        abort;
   logic        squash;
   logic        head_done;
@@ -290,12 +322,18 @@ module lul_sequencer_slot
   assign verdict_hit = verdict_i.valid && (verdict_i.slot == 1'(Index)) && running;
   assign verdict_due = timer_q.due[VerdictDelay-1] && running;
   assign verdict_lost = verdict_due != verdict_hit;
-  assign verdict_bad = verdict_hit
-                       && (verdict_i.param_error || (verdict_i.mismatch && control_q.rerun));
   assign verdict_early_head = verdict_hit && verdict_i.head && (control_q.state != SlotDrain);
 
-  assign abort = verdict_lost || verdict_bad || verdict_early_head || record_error;
-  assign squash = verdict_hit && verdict_i.mismatch && !abort;
+  // The mismatch bit comes last, from the full compare in the fault manager.
+  // Abort, squash and the next chunk are therefore formed for both of its
+  // values and selected by it at the end.
+  assign abort_clean = verdict_lost || (verdict_hit && verdict_i.param_error) || verdict_early_head
+                       || record_error;
+  assign abort_mismatch = abort_clean || (verdict_hit && control_q.rerun);
+  assign squash_mismatch = verdict_hit && !abort_mismatch;
+
+  assign abort = verdict_i.mismatch ? abort_mismatch : abort_clean;
+  assign squash = verdict_i.mismatch && squash_mismatch;
   assign head_done = verdict_hit && verdict_i.head && !abort && !squash;
 
   // ==========================================================================
@@ -304,42 +342,45 @@ module lul_sequencer_slot
 
   // A squash turns the slot to the third pass in the verdict cycle, so it can be granted at once.
   always_comb begin
-    control_v = control_q;
-    if (squash) begin
-      control_v.state      = SlotRun;
-      control_v.pass       = ThirdPass;
-      control_v.head_phase = verdict_i.head;
-      control_v.ahead      = 1'b0;
-      control_v.replay     = control_q.ahead;
-      control_v.rerun      = 1'b1;
-    end else if (verdict_hit) begin
-      control_v.ahead = 1'b0;
-    end
+    control_clean = control_q;
+    if (verdict_hit) control_clean.ahead = 1'b0;
+    control_squash            = control_q;
+    control_squash.state      = SlotRun;
+    control_squash.pass       = ThirdPass;
+    control_squash.head_phase = verdict_i.head;
+    control_squash.ahead      = 1'b0;
+    control_squash.replay     = control_q.ahead;
+    control_squash.rerun      = 1'b1;
   end
+
+  assign control_v = squash ? control_squash : control_clean;
 
   // A read in flight counts as a step still to come.
   assign more_steps   = records_q.next_valid || record_pending_i || record_valid_i || (|pending_q);
   assign record_ready = records_q.next_valid || (record_arrival && !record_error);
 
-  always_comb begin
-    chunk_pass_o = control_v.pass;
-    chunk_head_o = (control_v.pass == 2'd0) ? !(more_steps || control_v.replay)
-                                            : control_v.head_phase;
-    chunk_h_src_o = (control_v.pass == 2'd0 && !control_v.first && !control_v.rerun) ? HSrcLatest
-                                                                                     : HSrcCommitted;
-  end
-
   // Only a later pass of the same step may follow its own chunk without a gap.
   always_comb begin
-    ready_o = (control_v.state == SlotRun) && !abort && (squash || timer_q.hold == '0);
-    if (control_v.pass == 2'd0 && !chunk_head_o && !control_v.replay && !record_ready) begin
-      ready_o = 1'b0;
-    end
-    if (issuing_i && !squash
+    issue_busy = 1'b0;
+    if (issuing_i
         && !(issuing_last_i && control_q.pass == 2'd1 && !control_q.head_phase)) begin
-      ready_o = 1'b0;
+      issue_busy = 1'b1;
     end
   end
+
+  always_comb begin
+    chunk_clean = chunk_of(control_clean, abort_clean, 1'b0, more_steps, record_ready,
+                           timer_q.hold == '0, issue_busy);
+    chunk_mismatch = chunk_of(squash_mismatch ? control_squash : control_clean, abort_mismatch,
+                              squash_mismatch, more_steps, record_ready, timer_q.hold == '0,
+                              issue_busy);
+    chunk = verdict_i.mismatch ? chunk_mismatch : chunk_clean;
+  end
+
+  assign ready_o       = chunk.ready;
+  assign chunk_head_o  = chunk.head;
+  assign chunk_pass_o  = chunk.pass;
+  assign chunk_h_src_o = chunk.h_src;
 
   assign closing_pass = (control_v.pass == LastPass) || (control_v.pass == ThirdPass);
   assign step_start = grant_i && (control_v.pass == 2'd0) && !chunk_head_o;
