@@ -8,6 +8,9 @@ SYNTH_DIR      = $(or $(BUILD),build)/synth
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PYTHON  ?= $(or $(PYTHON),python3)
 
+# 1 adds automatic clock gating, for the gated copy of the flow
+SYNTH_CLOCK_GATING ?= 0
+
 SYNTH_KIT     := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SYNTH_CORNER  := slow_1p08V_125C
 SYNTH_MACRO   := RM_IHPSG13_2P_256x32_c2_bm_bist
@@ -24,7 +27,7 @@ SYNTH_UNITS   := lul_top lul_ingest lul_road_builder lul_candidate_queue lul_seq
                  lul_param_store lul_mac_array lul_activation lul_fault_manager lul_output \
                  lul_regfile lul_i2c_target lul_clock_gate
 
-SYNTH_OUTPUTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt memories.rpt \
+SYNTH_OUTPUTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt memories.rpt counts.rpt \
                  registers.tsv summary.txt synth.log
 
 # -----------------------------------------------------------------------------
@@ -37,7 +40,8 @@ SYNTH_OUTPUTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt mem
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	@rm -f $(addprefix $(SYNTH_DIR)/$*/,$(SYNTH_OUTPUTS) lul_$*.v)
-	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_FILE_LIST=rtl/lul.f SYNTH_SDC=$(SYNTH_SDC) \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CLOCK_GATING=$(SYNTH_CLOCK_GATING) \
+	SYNTH_FILE_LIST=rtl/lul.f SYNTH_SDC=$(SYNTH_SDC) \
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_UNITS="$(SYNTH_UNITS)" \
 	  $(SYNTH) tools/synth.tcl $* $(SYNTH_DIR)/$* > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || (tail -40 $(SYNTH_DIR)/$*/synth.log; echo "synthesis of $* failed"; exit 1)
@@ -45,5 +49,4 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	  grep '\[SDC-' $(SYNTH_DIR)/$*/synth.log; echo "constraints of $* not applied"; exit 1; \
 	fi
 	@grep -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/$*/synth.log || true
-	$(SYNTH_PYTHON) syn/report.py --build $* --dir $(SYNTH_DIR)/$* \
-	  $(addprefix --liberty ,$(SYNTH_LIBS))
+	$(SYNTH_PYTHON) syn/report.py --build $* --dir $(SYNTH_DIR)/$*

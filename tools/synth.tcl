@@ -60,6 +60,15 @@ read_rtl -top $top -define LUL_SRAM_MACROS {*}$sources
 set_keep_hierarchy {*}$::env(SYNTH_UNITS)
 set_design_rules -same_polarity
 
+# Automatic clock gating, for the gated copy of the flow only. The kit marks
+# its gate cell dont_use, so it is released here. Parameter words, FIFO
+# entries and TMR copies keep their hold multiplexer, because an upset gate
+# latch would otherwise load a foreign value.
+if {[info exists ::env(SYNTH_CLOCK_GATING)] && $::env(SYNTH_CLOCK_GATING) eq "1"} {
+  unset_dont_use sg13g2_slgcp_1
+  set_clock_gating -cells sg13g2_slgcp_1 -except {*bank_q* *storage_q* *copy_q*}
+}
+
 read_sdc $::env(SYNTH_SDC)
 
 # ----------------------------------------------------------------------------
@@ -79,5 +88,93 @@ report_estimate -path_count 4                   > $out_dir/estimate.rpt
 report_cell_usage                               > $out_dir/cells.rpt
 report_memories                                 > $out_dir/memories.rpt
 write_register_record $out_dir/registers.tsv
+
+# ----------------------------------------------------------------------------
+# Counts for the checks of syn/report.py
+# ----------------------------------------------------------------------------
+
+proc count_named {cells pattern} {
+  set total 0
+  foreach cell $cells {
+    if {[string match $pattern [get_full_name $cell]]} {
+      incr total
+    }
+  }
+  return $total
+}
+
+set macros  [get_cells -hierarchical -filter "is_macro==true"]
+set latches [all_registers -level_sensitive -cells]
+set gates   [get_cells -hierarchical -filter "ref_name=~sg13g2_slgcp*"]
+set flops   [all_registers -edge_triggered -cells]
+
+# Bits of the record: TMR copies kept or merged, registers merged into a twin
+# of the other datapath copy, and the clock gate of each bit. Parameter words,
+# FIFO entries and TMR copies may sit only behind the gates of the source,
+# which keep the hold multiplexer of every word.
+array set fates {kept 0 merged 0}
+set cross_merges 0
+set foreign_gates 0
+set tmr_gates [dict create]
+set record [open $out_dir/registers.tsv]
+foreach line [split [read $record] \n] {
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  lassign [split $line \t] source fate instance pin polarity detail
+  set gate ""
+  regexp {behind the clock gate (\S+)} $detail -> gate
+  if {[regexp {(^|[./])copy_q\[(\d+)\]$} $source -> - bit]} {
+    if {[info exists fates($fate)]} {
+      incr fates($fate)
+    }
+    dict lappend tmr_gates [regsub {\[\d+\]$} $source ""] [list $bit $gate]
+  }
+  if {[regexp {bank_q\[|storage_q\[|copy_q\[} $source] && $gate ne ""
+      && ![string match *_clock_gate/u_cell $gate]} {
+    incr foreign_gates
+  }
+  if {$fate eq "merged"
+      && [regexp {g_copy\[(\d+)\]} $source -> from]
+      && [regexp {g_copy\[(\d+)\]} $detail -> into]
+      && $from != $into} {
+    incr cross_merges
+  }
+}
+close $record
+
+# The three copies of a TMR register are bits 0 to 3W-1 of copy_q, one copy
+# after the other, and never share a gate.
+set shared_gates 0
+dict for {register bits} $tmr_gates {
+  set width [expr {[llength $bits] / 3}]
+  set copies_of [dict create]
+  foreach entry $bits {
+    lassign $entry bit gate
+    if {$gate ne "" && $width > 0} {
+      dict lappend copies_of $gate [expr {$bit / $width}]
+    }
+  }
+  dict for {gate copies} $copies_of {
+    if {[llength [lsort -unique $copies]] > 1} {
+      incr shared_gates
+    }
+  }
+}
+
+set counts [open $out_dir/counts.rpt w]
+puts $counts "macros [llength $macros]"
+puts $counts "macros in the candidate queue [count_named $macros *u_candidate_queue*]"
+puts $counts "latches [llength $latches]"
+puts $counts "latches in clock gates [count_named $latches *clock_gate*]"
+puts $counts "clock gates [llength $gates]"
+puts $counts "edge-triggered cells [llength $flops]"
+puts $counts "tmr copy flops [count_named $flops *copy_q\\\[*]"
+puts $counts "tmr copy bits kept $fates(kept)"
+puts $counts "tmr copy bits merged $fates(merged)"
+puts $counts "registers merged across copies $cross_merges"
+puts $counts "protected bits behind added gates $foreign_gates"
+puts $counts "tmr gates shared across copies $shared_gates"
+close $counts
 
 write_netlist $out_dir/$top.v
