@@ -20,7 +20,7 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units tests tests-vl accuracy mutants synth ci clean
+.PHONY: all lint elab test units model tests tests-vl accuracy mutants synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -63,7 +63,7 @@ unit-%:
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-test: units tests tests-vl accuracy
+test: units model tests tests-vl accuracy
 
 tests:
 	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
@@ -86,23 +86,40 @@ clean:
 	rm -rf $(BUILD)
 
 # -----------------------------------------------------------------------------
-# Accuracy against the float model, barrel build
+# Accuracy against the float model
 # -----------------------------------------------------------------------------
 
 ACCURACY_ROADS ?= 20000
 
-accuracy:
-	@mkdir -p $(BUILD)/accuracy
-	$(PYTHON) dv/accuracy/tracks.py --count $(ACCURACY_ROADS) --seed 2024 --out $(BUILD)/accuracy
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/tb/files.f --top-module tb_top \
-	  -Mdir $(BUILD)/accuracy/vl -o tb > $(BUILD)/accuracy/vl_build.log 2>&1 \
-	  || (tail -40 $(BUILD)/accuracy/vl_build.log; exit 1)
-	$(BUILD)/accuracy/vl/tb +TEST=accuracy +ROADS=$(BUILD)/accuracy/roads.txt \
-	  +SCORES=$(BUILD)/accuracy/scores.txt > $(BUILD)/accuracy/sim.log 2>&1 \
-	  || (tail -40 $(BUILD)/accuracy/sim.log; exit 1)
-	$(PYTHON) dv/accuracy/compare.py --roads $(BUILD)/accuracy/roads.txt \
-	  --scores $(BUILD)/accuracy/scores.txt > $(BUILD)/accuracy/compare.log 2>&1; \
-	  status=$$?; cat $(BUILD)/accuracy/compare.log; exit $$status
+accuracy: accuracy-barrel
+
+accuracy-%:
+	@mkdir -p $(BUILD)/accuracy/$*
+	$(PYTHON) dv/accuracy/tracks.py --count $(ACCURACY_ROADS) --seed 2024 --out $(BUILD)/accuracy/$*
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/tb/files.f $(if $(filter endcap,$*),+define+LUL_ENDCAP) \
+	  --top-module tb_top -Mdir $(BUILD)/accuracy/$*/vl -o tb > $(BUILD)/accuracy/$*/vl_build.log 2>&1 \
+	  || (tail -40 $(BUILD)/accuracy/$*/vl_build.log; exit 1)
+	$(BUILD)/accuracy/$*/vl/tb +TEST=accuracy +ROADS=$(BUILD)/accuracy/$*/roads.txt \
+	  +SCORES=$(BUILD)/accuracy/$*/scores.txt > $(BUILD)/accuracy/$*/sim.log 2>&1 \
+	  || (tail -40 $(BUILD)/accuracy/$*/sim.log; exit 1)
+	$(PYTHON) dv/accuracy/compare.py --roads $(BUILD)/accuracy/$*/roads.txt \
+	  --scores $(BUILD)/accuracy/$*/scores.txt > $(BUILD)/accuracy/$*/compare.log 2>&1; \
+	  status=$$?; cat $(BUILD)/accuracy/$*/compare.log; exit $$status
+
+# -----------------------------------------------------------------------------
+# SystemVerilog reference model against the Python model
+# -----------------------------------------------------------------------------
+
+model:
+	@rm -rf $(BUILD)/model/check
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/check_model.py write $(BUILD)/model/check
+	$(SIM) rtl/lul_pkg.sv -f dv/model/files.f dv/model/tb_model.sv $(SIM_TOP) tb_model \
+	  +dir=$(BUILD)/model/check +sets=$$(ls $(BUILD)/model/check/weights_*.hex | wc -l) \
+	  > $(BUILD)/model/sim.log 2>&1 || (tail -40 $(BUILD)/model/sim.log; exit 1)
+	@grep -E "passed|failed" $(BUILD)/model/sim.log | tail -1
+	$(PYTHON) dv/model/check_model.py check $(BUILD)/model/check > $(BUILD)/model/check.log 2>&1; \
+	  status=$$?; tail -1 $(BUILD)/model/check.log; exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs, each applied to a copy of the tree
@@ -117,3 +134,4 @@ mutants:
 	BUILD=$(BUILD) JOBS=4 bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 ci: lint elab test mutants
+
