@@ -5,4 +5,5 @@ dv/tb/lul_tb_pkg.sv
 dv/tb/lul_tb_tests_pkg.sv
 dv/tb/lul_tb_fault_tests_pkg.sv
 dv/tb/lul_tb_control_tests_pkg.sv
+dv/tb/tb_faults.sv
 dv/tb/tb_top.sv

@@ -33,4 +33,27 @@ interface lul_tb_if (
   int                                upset_chain;
   int                                upset_stage;
 
+  // directed upsets, four channels served by tb_faults at falling edges
+  logic                              fault_request[4];
+  int                                fault_target [4];
+  int                                fault_mode   [4];
+  int                                fault_copy   [4];
+  int                                fault_index  [4];
+  int                                fault_bit    [4];
+  int                                fault_bit2   [4];
+  int                                fault_pass   [4];
+  int                                fault_head   [4];
+  int                                fault_unit   [4];
+  int                                fault_delay  [4];
+  longint                            fault_value  [4];
+  int                                fault_count  [4];
+
+  // views of the design for the timing of upsets
+  longint                            hook_cycle;
+  logic                              tmr_differ;
+  int                                refresh_phase;
+  int                                watch_bank;
+  int                                watch_word;
+  longint                            watch_change;
+
 endinterface

@@ -75,6 +75,61 @@ package lul_tb_pkg;
   localparam int ResetWindow    = 1;
   localparam int ResetScrub     = 16;
 
+  // fault and scrubber counters
+  // verilog_format: off
+  localparam bit [15:0] RegFifoCorrected   = 16'h014C;
+  localparam bit [15:0] RegLapped          = 16'h014E;
+  localparam bit [15:0] RegCorrectedFirst  = 16'h0164;
+  localparam bit [15:0] RegCorrectedSecond = 16'h0166;
+  localparam bit [15:0] RegDoubleFault     = 16'h0168;
+  localparam bit [15:0] RegScrubCorrected  = 16'h016A;
+  localparam bit [15:0] RegScrubDouble     = 16'h016C;
+  localparam bit [15:0] RegConfigParity    = 16'h016E;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Upset targets of tb_faults
+  // ==========================================================================
+
+  // The FIFO and road-table targets are fixed to one layer and one road
+  localparam int FaultLayer = 5;
+  localparam int FaultRoad  = 7;
+
+  typedef enum int {
+    FtParamWord,     // copy: bank, index: word
+    FtProduct,       // copy: datapath, index: lane
+    FtLaneWeight,    // copy: datapath, index: lane
+    FtGateSum,       // copy: datapath, four gate sums as one vector
+    FtCell,          // copy: datapath, activation cell register
+    FtOutputGate,    // copy: datapath, activation output gate register
+    FtResult,        // copy: slot, index: result buffer, one step of 8 units
+    FtHeadResult,    // copy: slot, index: result buffer, score and decision
+    FtCommittedH,    // copy: TMR copy, index: slot
+    FtCommittedC,    // copy: TMR copy, index: slot
+    FtSlotRoad,      // copy: TMR copy, index: slot, header of the road
+    FtSlotRecords,   // copy: TMR copy, index: slot
+    FtSlotControl,   // copy: TMR copy, index: slot
+    FtCounter,       // copy: TMR copy, crossing counter
+    FtBusy,          // copy: TMR copy, pool busy bits
+    FtFifoEntry,     // FaultLayer FIFO entry holding the hit in value
+    FtFifoHead,      // FaultLayer registered head
+    FtEventHit,      // event buffer holding the crossing in value
+    FtHeader,        // pool header of value = {road, crossing}
+    FtRecord,        // record word index of that pool entry
+    FtOutQueue,      // output queue entry index places behind the oldest
+    FtRoadEntry,     // road-table entry FaultRoad
+    FtConfig,        // committed configuration
+    FtGateLatch      // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy
+  } lul_fault_target_e;
+
+  typedef enum int {
+    FmNow,      // at the next falling edge
+    FmLoad,     // delay falling edges after a load that passes the filters
+    FmMatch,    // once the entry named by value is found
+    FmRefresh,  // when the refresh counter reads delay
+    FmStuck     // target held at value while requested
+  } lul_fault_mode_e;
+
   // ==========================================================================
   // Timing
   // ==========================================================================
@@ -106,6 +161,14 @@ package lul_tb_pkg;
     int unsigned param_single;
     int unsigned input_error;
     int unsigned decisions;
+    int unsigned fifo_corrected;
+    int unsigned lapped;
+    int unsigned corrected_first;
+    int unsigned corrected_second;
+    int unsigned double_fault;
+    int unsigned scrub_corrected;
+    int unsigned scrub_double;
+    int unsigned config_parity;
   } lul_counters_t;
 
   // ==========================================================================
@@ -480,10 +543,13 @@ package lul_tb_pkg;
     lul_outcome         outcomes    [     $];
   endclass
 
-  // compare everything but loss and parity, which are checked on their own
+  // compare everything but loss, config_error and parity, which are checked
+  // on their own
   function automatic bit same_word(lul_decision_t a, lul_decision_t b);
-    a.flags.loss = 1'b0;
-    b.flags.loss = 1'b0;
+    a.flags.loss         = 1'b0;
+    b.flags.loss         = 1'b0;
+    a.flags.config_error = 1'b0;
+    b.flags.config_error = 1'b0;
     a.parity     = 1'b0;
     b.parity     = 1'b0;
     return a == b;
@@ -507,6 +573,9 @@ package lul_tb_pkg;
     // loss events at known cycles, and whether a word must report them
     longint        loss_cycle    [$];
     bit            loss_required [$];
+
+    // configuration error: 0 clear, 1 raised, 2 changing
+    int            config_state;
 
     function new();
       clear();
@@ -560,6 +629,10 @@ package lul_tb_pkg;
       string   text;
 
       if (^w !== 1'b0) lul_log::error($sformatf("parity: %s", word_text(w)));
+      if (config_state == 0 && w.flags.config_error)
+        lul_log::error($sformatf("config_error without a configuration error: %s", word_text(w)));
+      if (config_state == 1 && !w.flags.config_error)
+        lul_log::error($sformatf("config_error missing while the error is raised: %s", word_text(w)));
 
       foreach (pending[i]) begin
         if (pending[i].crossing != int'(w.crossing)) continue;
@@ -783,6 +856,13 @@ package lul_tb_pkg;
     bit                     overflow_allowed;
     bit                     align_exact;
     int unsigned            param_double_min;
+
+    // faults a word may show, and limits of the fault counters by name
+    bit                     allow_corrected;
+    bit                     allow_uncorrectable;
+    bit                     allow_input_error;
+    int unsigned            count_min          [string];
+    int unsigned            count_max          [string];
 
     localparam int ChangeMargin = 256;
 
@@ -1024,6 +1104,7 @@ package lul_tb_pkg;
         slot.options.push_back(road_word(e, v, slot.road, int'(list[i].hit_count), active_bank));
         if (both_banks)
           slot.options.push_back(road_word(e, v, slot.road, int'(list[i].hit_count), !active_bank));
+        widen(slot);
         outcome.slots.push_back(slot);
       end
       return outcome;
@@ -1070,6 +1151,62 @@ package lul_tb_pkg;
         w.flags.param_error = 1'b1;
       end
       return lul_model::with_parity(w);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Faults allowed in words
+    // ------------------------------------------------------------------------
+
+    // Words of roads not yet seen may also come corrected or aborted
+    function void allow_faults(bit corrected, bit uncorrectable, bit input_error);
+      allow_corrected     = corrected;
+      allow_uncorrectable = uncorrectable;
+      allow_input_error   = input_error;
+      foreach (sb.pending[i])
+      foreach (sb.pending[i].outcomes[o])
+      foreach (sb.pending[i].outcomes[o].slots[k])
+      if (!sb.pending[i].outcomes[o].slots[k].seen) widen(sb.pending[i].outcomes[o].slots[k]);
+    endfunction
+
+    function void widen(lul_slot slot);
+      int base = slot.options.size();
+      for (int k = 0; k < base; k++) begin
+        lul_decision_t w = slot.options[k];
+        lul_decision_t fixed = w;
+        fixed.flags.corrected = 1'b1;
+        if (allow_corrected) add_option(slot, fixed);
+        if (allow_uncorrectable) begin
+          add_option(slot, aborted(w, 1'b1, 1'b0));
+          add_option(slot, aborted(fixed, 1'b1, 1'b0));
+        end
+        if (allow_input_error) add_option(slot, aborted(w, 1'b0, 1'b1));
+      end
+    endfunction
+
+    static function lul_decision_t aborted(lul_decision_t w, bit uncorrectable, bit input_error);
+      w.score                   = '0;
+      w.decision                = 1'b0;
+      w.flags.uncorrectable     = w.flags.uncorrectable | uncorrectable;
+      w.flags.input_error       = w.flags.input_error | input_error;
+      return lul_model::with_parity(w);
+    endfunction
+
+    static function void add_option(lul_slot slot, lul_decision_t w);
+      foreach (slot.options[k]) if (same_word(slot.options[k], w)) return;
+      slot.options.push_back(lul_model::with_parity(w));
+    endfunction
+
+    // Fault counters are zero unless a test gives limits
+    function void expect_count(string name, int unsigned min, int unsigned max = 16'hFFFF);
+      count_min[name] = min;
+      count_max[name] = max;
+    endfunction
+
+    function void check_count(string name, int unsigned value);
+      int unsigned min = count_min.exists(name) ? count_min[name] : 0;
+      int unsigned max = count_max.exists(name) ? count_max[name] : 0;
+      if (value < min || value > max)
+        lul_log::error($sformatf("%s %0d, expected %0d to %0d", name, value, min, max));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1341,6 +1478,14 @@ package lul_tb_pkg;
       read_counter(RegParamSingle, c.param_single);
       read_counter(RegInputError, c.input_error);
       read_counter(RegDecisions, c.decisions);
+      read_counter(RegFifoCorrected, c.fifo_corrected);
+      read_counter(RegLapped, c.lapped);
+      read_counter(RegCorrectedFirst, c.corrected_first);
+      read_counter(RegCorrectedSecond, c.corrected_second);
+      read_counter(RegDoubleFault, c.double_fault);
+      read_counter(RegScrubCorrected, c.scrub_corrected);
+      read_counter(RegScrubDouble, c.scrub_double);
+      read_counter(RegConfigParity, c.config_parity);
     endtask
 
     // ------------------------------------------------------------------------
@@ -1577,6 +1722,12 @@ package lul_tb_pkg;
       return (value > 65535) ? 65535 : int'(value);
     endfunction
 
+    function int uncorrectable_words();
+      int count = 0;
+      foreach (sb.words[i]) count += int'(sb.words[i].flags.uncorrectable);
+      return count;
+    endfunction
+
     task automatic final_checks(output lul_counters_t c);
       int           missing;
       int unsigned  words;
@@ -1611,18 +1762,29 @@ package lul_tb_pkg;
       lul_log::check(c.roads_aborted == sat(sb.aborted_words), $sformatf(
                      "ROADS_ABORTED %0d, aborted words %0d", c.roads_aborted, sb.aborted_words));
 
-      // faults that no test of this bench injects
-      lul_log::check(c.fifo_ecc == 0, $sformatf("FIFO_ECC %0d", c.fifo_ecc));
-      lul_log::check(c.event_parity == 0, $sformatf("EVENT_PARITY %0d", c.event_parity));
-      lul_log::check(c.mismatch == 0, $sformatf("MISMATCH %0d", c.mismatch));
-      lul_log::check(c.input_error == 0, $sformatf("INPUT_ERROR %0d", c.input_error));
-      lul_log::check(c.param_single == 0, $sformatf("PARAM_SINGLE %0d", c.param_single));
-      if (param_double_min == 0)
-        lul_log::check(c.param_double == 0, $sformatf("PARAM_DOUBLE %0d", c.param_double));
-      else
-        lul_log::check(c.param_double >= param_double_min, $sformatf(
-                       "PARAM_DOUBLE %0d, expected at least %0d", c.param_double, param_double_min
-                       ));
+      // fault counters
+      if (param_double_min > 0) expect_count("PARAM_DOUBLE", param_double_min);
+      check_count("FIFO_ECC", c.fifo_ecc);
+      check_count("FIFO_CORRECTED", c.fifo_corrected);
+      check_count("LAPPED", c.lapped);
+      check_count("EVENT_PARITY", c.event_parity);
+      check_count("MISMATCH", c.mismatch);
+      check_count("CORRECTED_FIRST", c.corrected_first);
+      check_count("CORRECTED_SECOND", c.corrected_second);
+      check_count("DOUBLE_FAULT", c.double_fault);
+      check_count("INPUT_ERROR", c.input_error);
+      check_count("PARAM_SINGLE", c.param_single);
+      check_count("PARAM_DOUBLE", c.param_double);
+      check_count("SCRUB_CORRECTED", c.scrub_corrected);
+      check_count("SCRUB_DOUBLE", c.scrub_double);
+      check_count("CONFIG_PARITY", c.config_parity);
+
+      // every third pass is voted or a double fault
+      if (c.param_double == 0)
+        lul_log::check(
+            c.corrected_first + c.corrected_second + c.double_fault == c.mismatch, $sformatf(
+            "CORRECTED_FIRST %0d + CORRECTED_SECOND %0d + DOUBLE_FAULT %0d, MISMATCH %0d",
+            c.corrected_first, c.corrected_second, c.double_fault, c.mismatch));
 
       // hit drops
       drop_sum  = longint'(c.late) + c.order + c.overflow + c.discard + c.flush + c.fifo_ecc;
@@ -1674,9 +1836,10 @@ package lul_tb_pkg;
       expected_status                 = '0;
       expected_status[StReloadFailed] = reload_failed_seen;
       expected_status[StWriteRefused] = write_refused_seen;
-      expected_status[StParamDouble]  = c.param_double > 0;
-      expected_status[StUncorrect]    = c.mismatch > 0;
+      expected_status[StParamDouble]  = c.param_double > 0 || c.scrub_double > 0;
+      expected_status[StUncorrect]    = uncorrectable_words() > 0;
       expected_status[StInputError]   = c.input_error > 0;
+      expected_status[StConfigError]  = c.config_parity > 0;
       expected_status[StCandOverflow] = c.cand_overflow > 0;
       expected_status[StHitDropped]   = layer_sum > 0;
       expected_status &= ~status_cleared;

@@ -59,48 +59,7 @@ module tb_top;
       .alarm_o          (vif.alarm)
   );
 
-  // --------------------------------------------------------------------------
-  // Fault hooks
-  // --------------------------------------------------------------------------
-
-  // Flip bits of a stored parameter code word. The word is written from here,
-  // as a deposit, and keeps the upset until the design writes it again.
-  always @(negedge clk) begin
-    if (vif.inject_request === 1'b1) begin
-      dut.u_param_store.bank_q[vif.inject_bank][vif.inject_word] =
-          dut.u_param_store.bank_q[vif.inject_bank][vif.inject_word] ^ vif.inject_mask;
-    end
-  end
-
-  // Hold one reset-synchronizer flop at its reset value. The whole chain is
-  // forced, to its settled value with one stage cleared, because a bit of a
-  // variable cannot be forced on its own.
-  bit       upset_active = 1'b0;
-  bit [7:0] upset_value;
-  always @(negedge clk) begin
-    if (vif.upset_request === 1'b1 && !upset_active) begin
-      upset_active = 1'b1;
-      case (vif.upset_chain)
-        0: begin
-          upset_value = 8'(dut.u_reset_sync.g_chain[0].chain_q) & ~(8'h01 << vif.upset_stage);
-          force dut.u_reset_sync.g_chain[0].chain_q = upset_value;
-        end
-        1: begin
-          upset_value = 8'(dut.u_reset_sync.g_chain[1].chain_q) & ~(8'h01 << vif.upset_stage);
-          force dut.u_reset_sync.g_chain[1].chain_q = upset_value;
-        end
-        default: begin
-          upset_value = 8'(dut.u_reset_sync.g_chain[2].chain_q) & ~(8'h01 << vif.upset_stage);
-          force dut.u_reset_sync.g_chain[2].chain_q = upset_value;
-        end
-      endcase
-    end else if (vif.upset_request !== 1'b1 && upset_active) begin
-      upset_active = 1'b0;
-      release dut.u_reset_sync.g_chain[0].chain_q;
-      release dut.u_reset_sync.g_chain[1].chain_q;
-      release dut.u_reset_sync.g_chain[2].chain_q;
-    end
-  end
+  tb_faults u_faults (.vif(vif));
 
   // --------------------------------------------------------------------------
   // Test

@@ -1,0 +1,432 @@
+// ============================================================================
+// tb_faults.sv : upset and stuck-at hooks of the top-level testbench
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Hierarchical names, the only place the testbench names design registers
+// ----------------------------------------------------------------------------
+
+`define LUL_DUT         tb_top.dut
+`define LUL_BANK        `LUL_DUT.u_param_store.bank_q
+`define LUL_MAC0        `LUL_DUT.g_copy[0].u_mac_array
+`define LUL_MAC1        `LUL_DUT.g_copy[1].u_mac_array
+`define LUL_ACT0        `LUL_DUT.g_copy[0].u_activation
+`define LUL_ACT1        `LUL_DUT.g_copy[1].u_activation
+`define LUL_RESULT      `LUL_DUT.u_fault_manager.step_q
+`define LUL_HEAD_RESULT `LUL_DUT.u_fault_manager.head_q
+`define LUL_COMMITTED0  `LUL_DUT.u_fault_manager.g_committed[0]
+`define LUL_COMMITTED1  `LUL_DUT.u_fault_manager.g_committed[1]
+`define LUL_SLOT0       `LUL_DUT.u_sequencer.g_slot[0].u_slot
+`define LUL_SLOT1       `LUL_DUT.u_sequencer.g_slot[1].u_slot
+`define LUL_COUNTER     `LUL_DUT.u_ingest.u_counter.copy_q
+`define LUL_BUSY        `LUL_DUT.u_candidate_queue.u_busy.copy_q
+`define LUL_LAYER       `LUL_DUT.u_ingest.g_layer[5].u_layer
+`define LUL_EVENT       `LUL_DUT.u_road_builder.event_q
+`define LUL_HEADER      `LUL_DUT.u_candidate_queue.header_q
+`define LUL_RECORDS     `LUL_DUT.u_candidate_queue.u_records.g_flops.memory_q
+`define LUL_OUT_QUEUE   `LUL_DUT.u_output.u_queue
+`define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].entry_q
+`define LUL_CONFIG      `LUL_DUT.u_regfile.config_q
+`define LUL_REFRESH     `LUL_DUT.refresh_count_q
+`define LUL_RESET_SYNC  `LUL_DUT.u_reset_sync
+`define LUL_GATE_ROAD   `LUL_DUT.u_road_clock_gate.enable_q
+`define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
+`define LUL_GATE_BANK1  `LUL_DUT.u_param_store.g_bank[1].u_bank_clock_gate.enable_q
+`define LUL_GATE_MAC0   `LUL_DUT.g_copy[0].u_mac_clock_gate.enable_q
+`define LUL_GATE_MAC1   `LUL_DUT.g_copy[1].u_mac_clock_gate.enable_q
+`define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
+`define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
+
+module tb_faults
+  import lul_pkg::*;
+  import lul_tb_pkg::*;
+(
+    lul_tb_if vif
+);
+
+  typedef logic [1023:0] vector_t;
+
+  // --------------------------------------------------------------------------
+  // Register access by target
+  // --------------------------------------------------------------------------
+
+  function automatic vector_t peek(int target, int copy, int index);
+    case (target)
+      FtParamWord: return vector_t'(`LUL_BANK[copy][index]);
+`ifdef LUL_ENDCAP
+      FtProduct:    return vector_t'(`LUL_MAC0.product_q[index]);
+      FtLaneWeight: return vector_t'(`LUL_MAC0.lane_weight_q[index]);
+      FtGateSum:    return vector_t'(`LUL_MAC0.gate_sum_q);
+      FtCell:       return vector_t'(`LUL_ACT0.cell_q);
+      FtOutputGate: return vector_t'(`LUL_ACT0.output_gate_q);
+`else
+      FtProduct:
+      return copy == 0 ? vector_t'(`LUL_MAC0.product_q[index]) :
+          vector_t'(`LUL_MAC1.product_q[index]);
+      FtLaneWeight:
+      return copy == 0 ? vector_t'(`LUL_MAC0.lane_weight_q[index]) :
+          vector_t'(`LUL_MAC1.lane_weight_q[index]);
+      FtGateSum:
+      return copy == 0 ? vector_t'(`LUL_MAC0.gate_sum_q) : vector_t'(`LUL_MAC1.gate_sum_q);
+      FtCell: return copy == 0 ? vector_t'(`LUL_ACT0.cell_q) : vector_t'(`LUL_ACT1.cell_q);
+      FtOutputGate:
+      return copy == 0 ? vector_t'(`LUL_ACT0.output_gate_q) : vector_t'(`LUL_ACT1.output_gate_q);
+`endif
+      FtResult: return vector_t'(`LUL_RESULT[copy][index]);
+      FtHeadResult: return vector_t'(`LUL_HEAD_RESULT[copy][index]);
+      FtCommittedH:
+      return index == 0 ? vector_t'(`LUL_COMMITTED0.u_h.copy_q[copy]) :
+          vector_t'(`LUL_COMMITTED1.u_h.copy_q[copy]);
+      FtCommittedC:
+      return index == 0 ? vector_t'(`LUL_COMMITTED0.u_c.copy_q[copy]) :
+          vector_t'(`LUL_COMMITTED1.u_c.copy_q[copy]);
+      FtSlotRoad:
+      return index == 0 ? vector_t'(`LUL_SLOT0.u_road.copy_q[copy]) :
+          vector_t'(`LUL_SLOT1.u_road.copy_q[copy]);
+      FtSlotRecords:
+      return index == 0 ? vector_t'(`LUL_SLOT0.u_records.copy_q[copy]) :
+          vector_t'(`LUL_SLOT1.u_records.copy_q[copy]);
+      FtSlotControl:
+      return index == 0 ? vector_t'(`LUL_SLOT0.u_control.copy_q[copy]) :
+          vector_t'(`LUL_SLOT1.u_control.copy_q[copy]);
+      FtCounter:   return vector_t'(`LUL_COUNTER[copy]);
+      FtBusy:      return vector_t'(`LUL_BUSY[copy]);
+      FtFifoEntry: return vector_t'(`LUL_LAYER.u_fifo.storage_q[index]);
+      FtFifoHead:  return vector_t'(`LUL_LAYER.head_q);
+      FtEventHit:  return vector_t'(`LUL_EVENT[index]);
+      FtHeader:    return vector_t'(`LUL_HEADER[index]);
+      FtRecord:    return vector_t'(`LUL_RECORDS[index]);
+      FtOutQueue:  return vector_t'(`LUL_OUT_QUEUE.storage_q[index]);
+      FtRoadEntry: return vector_t'(`LUL_ROAD_ENTRY);
+      FtConfig:    return vector_t'(`LUL_CONFIG);
+      default:     return '0;
+    endcase
+  endfunction
+
+  // Writes are deposits: the register keeps the value until the design
+  // loads it again
+  function automatic void poke(int target, int copy, int index, vector_t value);
+    case (target)
+      FtParamWord: `LUL_BANK[copy][index] = value[CodeBits-1:0];
+`ifdef LUL_ENDCAP
+      FtProduct:    `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
+      FtLaneWeight: `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
+      FtGateSum:    `LUL_MAC0.gate_sum_q = value[Gates*SumWidth-1:0];
+      FtCell:       `LUL_ACT0.cell_q = value[CellWidth-1:0];
+      FtOutputGate: `LUL_ACT0.output_gate_q = value[SigWidth-1:0];
+`else
+      FtProduct:
+      if (copy == 0) `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
+      else `LUL_MAC1.product_q[index] = value[ProductWidth-1:0];
+      FtLaneWeight:
+      if (copy == 0) `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
+      else `LUL_MAC1.lane_weight_q[index] = value[WeightWidth-1:0];
+      FtGateSum:
+      if (copy == 0) `LUL_MAC0.gate_sum_q = value[Gates*SumWidth-1:0];
+      else `LUL_MAC1.gate_sum_q = value[Gates*SumWidth-1:0];
+      FtCell:
+      if (copy == 0) `LUL_ACT0.cell_q = value[CellWidth-1:0];
+      else `LUL_ACT1.cell_q = value[CellWidth-1:0];
+      FtOutputGate:
+      if (copy == 0) `LUL_ACT0.output_gate_q = value[SigWidth-1:0];
+      else `LUL_ACT1.output_gate_q = value[SigWidth-1:0];
+`endif
+      FtResult: `LUL_RESULT[copy][index] = value[$bits(`LUL_RESULT[0][0])-1:0];
+      FtHeadResult: `LUL_HEAD_RESULT[copy][index] = value[$bits(`LUL_HEAD_RESULT[0][0])-1:0];
+      FtCommittedH:
+      if (index == 0) `LUL_COMMITTED0.u_h.copy_q[copy] = value[Units*ActWidth-1:0];
+      else `LUL_COMMITTED1.u_h.copy_q[copy] = value[Units*ActWidth-1:0];
+      FtCommittedC:
+      if (index == 0) `LUL_COMMITTED0.u_c.copy_q[copy] = value[Units*CellWidth-1:0];
+      else `LUL_COMMITTED1.u_c.copy_q[copy] = value[Units*CellWidth-1:0];
+      FtSlotRoad:
+      if (index == 0) `LUL_SLOT0.u_road.copy_q[copy] = value[$bits(`LUL_SLOT0.u_road.copy_q[0])-1:0];
+      else `LUL_SLOT1.u_road.copy_q[copy] = value[$bits(`LUL_SLOT1.u_road.copy_q[0])-1:0];
+      FtSlotRecords:
+      if (index == 0)
+        `LUL_SLOT0.u_records.copy_q[copy] = value[$bits(`LUL_SLOT0.u_records.copy_q[0])-1:0];
+      else `LUL_SLOT1.u_records.copy_q[copy] = value[$bits(`LUL_SLOT1.u_records.copy_q[0])-1:0];
+      FtSlotControl:
+      if (index == 0)
+        `LUL_SLOT0.u_control.copy_q[copy] = value[$bits(`LUL_SLOT0.u_control.copy_q[0])-1:0];
+      else `LUL_SLOT1.u_control.copy_q[copy] = value[$bits(`LUL_SLOT1.u_control.copy_q[0])-1:0];
+      FtCounter:   `LUL_COUNTER[copy] = value[$bits(`LUL_COUNTER[0])-1:0];
+      FtBusy:      `LUL_BUSY[copy] = value[$bits(`LUL_BUSY[0])-1:0];
+      FtFifoEntry: `LUL_LAYER.u_fifo.storage_q[index] = value[HitCodeBits-1:0];
+      FtFifoHead:  `LUL_LAYER.head_q = value[$bits(lul_hit_t)-1:0];
+      FtEventHit:  `LUL_EVENT[index] = value[$bits(lul_event_t)-1:0];
+      FtHeader:    `LUL_HEADER[index] = value[$bits(lul_header_t)-1:0];
+      FtRecord:    `LUL_RECORDS[index] = value[$bits(lul_record_word_t)-1:0];
+      FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
+      FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
+      FtConfig:    `LUL_CONFIG = value[$bits(lul_config_t)-1:0];
+      default:     ;
+    endcase
+  endfunction
+
+  // valid, head, pass and unit of the stage that holds a datapath target
+  function automatic bit stage_ok(int ch, int target, int copy);
+    bit       valid;
+    lul_tag_t tag;
+    case (target)
+`ifdef LUL_ENDCAP
+      FtProduct, FtLaneWeight: begin
+        valid = `LUL_MAC0.mul_valid_q;
+        tag   = `LUL_MAC0.mul_tag_q;
+      end
+      FtGateSum: begin
+        valid = `LUL_MAC0.out_valid_q;
+        tag   = `LUL_MAC0.out_tag_q;
+      end
+`else
+      FtProduct, FtLaneWeight: begin
+        valid = copy == 0 ? `LUL_MAC0.mul_valid_q : `LUL_MAC1.mul_valid_q;
+        tag   = copy == 0 ? `LUL_MAC0.mul_tag_q : `LUL_MAC1.mul_tag_q;
+      end
+      FtGateSum: begin
+        valid = copy == 0 ? `LUL_MAC0.out_valid_q : `LUL_MAC1.out_valid_q;
+        tag   = copy == 0 ? `LUL_MAC0.out_tag_q : `LUL_MAC1.out_tag_q;
+      end
+`endif
+      default: return 1'b1;
+    endcase
+    if (valid !== 1'b1) return 1'b0;
+    if (vif.fault_pass[ch] >= 0 && int'(tag.pass) != vif.fault_pass[ch]) return 1'b0;
+    if (vif.fault_head[ch] >= 0 && int'(tag.head) != vif.fault_head[ch]) return 1'b0;
+    if (vif.fault_unit[ch] >= 0 && int'(tag.unit) != vif.fault_unit[ch]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Entries named by their contents
+  // --------------------------------------------------------------------------
+
+  function automatic int header_entry(longint value);
+    for (int e = 0; e < QueueDepth; e++) if (`LUL_HEADER[e][17:0] == value[17:0]) return e;
+    return -1;
+  endfunction
+
+  // The record word of an entry, at either layout of the record memory. The
+  // record of position fault_unit must hold the hit fields in value[29:18].
+  function automatic int record_word(int ch);
+    int entry = header_entry(vif.fault_value[ch]);
+    int position = vif.fault_unit[ch];
+    int word = vif.fault_index[ch];
+    int address[2];
+    if (entry < 0) return -1;
+    address[0] = entry * RecordWords + word;
+    address[1] = word * QueueDepth + entry;
+    foreach (address[k]) begin
+      lul_record_word_t records = `LUL_RECORDS[address[k]];
+      if (records[position][11:0] == vif.fault_value[ch][29:18]) return address[k];
+    end
+    return -1;
+  endfunction
+
+  function automatic int find(int ch);
+    int target = vif.fault_target[ch];
+    longint value = vif.fault_value[ch];
+    case (target)
+      FtFifoEntry:
+      for (int e = 0; e < 8; e++)
+        if (`LUL_LAYER.u_fifo.storage_q[e][31:0] == value[31:0]) return e;
+      FtEventHit:
+      for (int b = 0; b < 2; b++)
+        if (`LUL_EVENT[b].crossing == value[CrossingWidth-1:0] && `LUL_EVENT[b].mask != '0) return b;
+      FtHeader: return header_entry(value);
+      FtRecord: return record_word(ch);
+      FtOutQueue:
+      if (int'(`LUL_OUT_QUEUE.count_q) > vif.fault_index[ch])
+        return (int'(`LUL_OUT_QUEUE.read_ptr_q) + vif.fault_index[ch]) % 4;
+      default: return vif.fault_index[ch];
+    endcase
+    return -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Channels
+  // --------------------------------------------------------------------------
+
+  bit      armed    [4];
+  bit      done     [4];
+  int      countdown[4];
+  vector_t last     [4];
+
+  function automatic vector_t mask_of(int ch);
+    vector_t mask = '0;
+    mask[vif.fault_bit[ch]] = 1'b1;
+    if (vif.fault_bit2[ch] >= 0) mask[vif.fault_bit2[ch]] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic void flip(int ch, int index);
+    int                target = vif.fault_target[ch];
+    int                copy = vif.fault_copy[ch];
+    lul_fault_target_e name = lul_fault_target_e'(target);
+    poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
+    $display("NOTE    [hook cycle %0d] upset %s copy %0d entry %0d bits %0d %0d", cycle,
+             name.name(), copy, index, vif.fault_bit[ch], vif.fault_bit2[ch]);
+    done[ch] = 1'b1;
+    vif.fault_count[ch]++;
+  endfunction
+
+  function automatic void serve(int ch);
+    int      target = vif.fault_target[ch];
+    int      copy = vif.fault_copy[ch];
+    int      index = vif.fault_index[ch];
+    vector_t now;
+
+    if (vif.fault_request[ch] !== 1'b1) begin
+      armed[ch] = 1'b0;
+      return;
+    end
+    if (target == FtGateLatch) return;
+    if (!armed[ch]) begin
+      armed[ch]     = 1'b1;
+      done[ch]      = 1'b0;
+      countdown[ch] = -1;
+      last[ch]      = peek(target, copy, index);
+      if (vif.fault_mode[ch] == FmLoad) return;
+    end
+    if (done[ch] && vif.fault_mode[ch] != FmStuck) return;
+
+    case (vif.fault_mode[ch])
+      FmNow: flip(ch, index);
+      FmRefresh: if (int'(`LUL_REFRESH) == vif.fault_delay[ch]) flip(ch, index);
+      FmStuck: begin
+        poke(target, copy, index, vector_t'(vif.fault_value[ch]));
+        if (!done[ch]) vif.fault_count[ch]++;
+        done[ch] = 1'b1;
+      end
+      FmLoad: begin
+        now = peek(target, copy, index);
+        if (countdown[ch] < 0 && now != last[ch] && stage_ok(ch, target, copy)) begin
+          if (target != FtResult || vif.fault_unit[ch] < 0 ||
+              now[22*vif.fault_unit[ch]+:22] != last[ch][22*vif.fault_unit[ch]+:22])
+            countdown[ch] = vif.fault_delay[ch];
+        end
+        last[ch] = now;
+        if (countdown[ch] == 0) flip(ch, index);
+        else if (countdown[ch] > 0) countdown[ch]--;
+      end
+      FmMatch: begin
+        int entry = find(ch);
+        if (entry >= 0) flip(ch, entry);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  initial begin
+    foreach (vif.fault_count[ch]) begin
+      vif.fault_request[ch] = 1'b0;
+      vif.fault_count[ch]   = 0;
+    end
+    vif.watch_bank = 0;
+    vif.watch_word = 0;
+  end
+
+  always @(negedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) serve(ch);
+    vif.tmr_differ = tmr_differ(vif.fault_target[0], vif.fault_index[0]);
+  end
+
+  // copies of the TMR register named by channel 0 disagree
+  function automatic logic tmr_differ(int target, int index);
+    if (!(target inside {FtCommittedH, FtCommittedC, FtSlotRoad, FtSlotRecords, FtSlotControl,
+                         FtCounter, FtBusy}))
+      return 1'bx;
+    return peek(target, 0, index) != peek(target, 1, index) ||
+        peek(target, 0, index) != peek(target, 2, index);
+  endfunction
+
+  // A gate latch is upset while the clock is high and the latch holds, so
+  // an enable that goes high gives the gated clock an extra rising edge
+  always @(posedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) begin
+      if (vif.fault_request[ch] !== 1'b1 || vif.fault_target[ch] != FtGateLatch) continue;
+      if (armed[ch]) continue;
+      armed[ch] = 1'b1;
+      #1;
+      case (vif.fault_index[ch])
+        0: `LUL_GATE_ROAD = !`LUL_GATE_ROAD;
+        1: `LUL_GATE_BANK0 = !`LUL_GATE_BANK0;
+        2: `LUL_GATE_BANK1 = !`LUL_GATE_BANK1;
+`ifdef LUL_ENDCAP
+        3: `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
+        default: `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
+`else
+        3:
+        if (vif.fault_copy[ch] == 0) `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
+        else `LUL_GATE_MAC1 = !`LUL_GATE_MAC1;
+        default:
+        if (vif.fault_copy[ch] == 0) `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
+        else `LUL_GATE_ACT1 = !`LUL_GATE_ACT1;
+`endif
+      endcase
+      $display("NOTE    [hook cycle %0d] upset gate latch %0d of copy %0d", cycle,
+               vif.fault_index[ch], vif.fault_copy[ch]);
+      vif.fault_count[ch]++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Views for the tests
+  // --------------------------------------------------------------------------
+
+  longint  cycle = 0;
+  vector_t watched;
+
+  always @(posedge vif.clk) begin
+    cycle++;
+    vif.hook_cycle    <= cycle;
+    vif.refresh_phase <= int'(`LUL_REFRESH);
+    if (vector_t'(`LUL_BANK[vif.watch_bank][vif.watch_word]) !== watched) begin
+      watched = vector_t'(`LUL_BANK[vif.watch_bank][vif.watch_word]);
+      vif.watch_change <= cycle;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Parameter word and reset-synchronizer hooks of the existing tests
+  // --------------------------------------------------------------------------
+
+  // Flip bits of a stored parameter code word
+  always @(negedge vif.clk) begin
+    if (vif.inject_request === 1'b1) begin
+      `LUL_BANK[vif.inject_bank][vif.inject_word] =
+          `LUL_BANK[vif.inject_bank][vif.inject_word] ^ vif.inject_mask;
+    end
+  end
+
+  // Hold one reset-synchronizer flop at its reset value. The whole chain is
+  // forced, to its settled value with one stage cleared, because a bit of a
+  // variable cannot be forced on its own.
+  bit       upset_active = 1'b0;
+  bit [7:0] upset_value;
+  always @(negedge vif.clk) begin
+    if (vif.upset_request === 1'b1 && !upset_active) begin
+      upset_active = 1'b1;
+      case (vif.upset_chain)
+        0: begin
+          upset_value = 8'(`LUL_RESET_SYNC.g_chain[0].chain_q) & ~(8'h01 << vif.upset_stage);
+          force `LUL_RESET_SYNC.g_chain[0].chain_q = upset_value;
+        end
+        1: begin
+          upset_value = 8'(`LUL_RESET_SYNC.g_chain[1].chain_q) & ~(8'h01 << vif.upset_stage);
+          force `LUL_RESET_SYNC.g_chain[1].chain_q = upset_value;
+        end
+        default: begin
+          upset_value = 8'(`LUL_RESET_SYNC.g_chain[2].chain_q) & ~(8'h01 << vif.upset_stage);
+          force `LUL_RESET_SYNC.g_chain[2].chain_q = upset_value;
+        end
+      endcase
+    end else if (vif.upset_request !== 1'b1 && upset_active) begin
+      upset_active = 1'b0;
+      release `LUL_RESET_SYNC.g_chain[0].chain_q;
+      release `LUL_RESET_SYNC.g_chain[1].chain_q;
+      release `LUL_RESET_SYNC.g_chain[2].chain_q;
+    end
+  end
+
+endmodule
