@@ -247,6 +247,11 @@ static const struct lul_regs_entry lul_regs_table[] = {
 #endif
     {0, 0}};
 
+/* Verilator builds this file as C++, the simulator as C */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int lul_regs_found(void) { return LUL_REGS_FOUND; }
 
 /* 1 and the value when the header defines the name, 0 otherwise */
@@ -290,3 +295,7 @@ long long lul_regs_param(int address) {
   return -1;
 #endif
 }
+
+#ifdef __cplusplus
+}
+#endif
