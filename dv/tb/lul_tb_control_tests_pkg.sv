@@ -190,6 +190,27 @@ package lul_tb_control_tests_pkg;
       foreach (values[i]) values[i] = {data[2*i+1], data[2*i]};
     endtask
 
+    // A counter read by hand, with the cycle at which its low byte starts
+    // to be clocked out
+    task automatic timed_counter(bit [15:0] address, output int unsigned value, output longint at);
+      bit       ack;
+      bit [7:0] low;
+      bit [7:0] high;
+      env.i2c.lock.get();
+      env.i2c.start();
+      env.i2c.write_byte({env.i2c.address, 1'b0}, ack);
+      env.i2c.write_byte(address[15:8], ack);
+      env.i2c.write_byte(address[7:0], ack);
+      env.i2c.start();
+      env.i2c.write_byte({env.i2c.address, 1'b1}, ack);
+      at = env.cycle;
+      env.i2c.read_byte(1'b1, low);
+      env.i2c.read_byte(1'b0, high);
+      env.i2c.stop();
+      env.i2c.lock.put();
+      value = {high, low};
+    endtask
+
     task automatic counter(string name, output int unsigned value);
       env.read_counter(counter_address(name), value);
     endtask
@@ -519,6 +540,147 @@ package lul_tb_control_tests_pkg;
       finish_checks();
       lul_log::check(env.sb.words.size() == 1, $sformatf(
                      "%0d words, expected 1", env.sb.words.size()));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // reg_random
+  // ==========================================================================
+
+  // Random transfers over the whole map against a model of the registers,
+  // with the block disabled and idle. CONTROL is written as zero and ORBIT as
+  // its committed value. A transfer never starts on the last byte of a
+  // staged field, so every commit follows its staged bytes in one transfer.
+  class test_reg_random extends lul_control_test;
+    byte unsigned model[bit [15:0]];
+    bit [15:0]    pointer;
+    int           taken_bytes;
+    int           refused_bytes;
+    int           read_bytes;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    function byte unsigned expected_read(bit [15:0] address);
+      if (model.exists(address)) return model[address];
+      return reg_entry(address, env.copies).reset;
+    endfunction
+
+    function bit [15:0] random_pointer();
+      bit [15:0] edges[$] = '{16'h0000, 16'h00FC, 16'h016C, 16'h03FC, 16'h04FC, 16'h07FC,
+                              16'h09CC, 16'hFFE8};
+      case ($urandom_range(9))
+        0, 1, 2: return 16'($urandom_range(16'h0012));
+        3, 4: return edges[$urandom_range(edges.size() - 1)] + 16'($urandom_range(6));
+        5: return RegCounterBase + 16'($urandom_range(2 * AllCounters));
+        6: return RegRoadBase + 16'($urandom_range(255));
+        7, 8: return RegParamBase + 16'($urandom_range(ParamBytes - 1));
+        default: return 16'($urandom());
+      endcase
+    endfunction
+
+    // Data of a write, made legal where the model cannot decide, and the
+    // answers and register values it must give
+    task automatic random_write(bit [15:0] start, int count);
+      byte unsigned data     [$];
+      bit           expected [$];
+      byte unsigned staged   [4];
+      for (int i = 0; i < count; i++) begin
+        bit [15:0]      address = start + 16'(i);
+        lul_reg_entry_t e = reg_entry(address, env.copies);
+        byte unsigned   value = 8'($urandom());
+        bit             taken = 1'b0;
+        if (address == RegControl) value = 8'h00;
+        if (address == RegOrbitLo || address == RegOrbitHi) value = expected_read(address);
+        if (address >= RegRoadBase && address < RegRoadEnd) value &= e.used;
+        case (e.access)
+          AccessRw: taken = int'(value) >= e.low && int'(value) <= e.high;
+          AccessW1c: taken = 1'b1;
+          default: taken = 1'b0;
+        endcase
+        data.push_back(value);
+        expected.push_back(taken);
+        if (taken) taken_bytes++;
+        else refused_bytes++;
+        if (!taken || address == RegControl || address == RegStatus) continue;
+        if (address == RegCrcLo) staged[0] = value;
+        else if (address == RegCrcHi) begin
+          model[RegCrcLo] = staged[0];
+          model[RegCrcHi] = value;
+        end else if (address >= RegRoadBase && address < RegRoadEnd) begin
+          staged[address[1:0]] = value;
+          if (address[1:0] == 2'd3)
+            for (int b = 0; b < 4; b++) model[address-16'd3+16'(b)] = staged[b];
+        end else if (address != RegOrbitLo && address != RegOrbitHi) model[address] = value;
+      end
+      write_expect(start, data, expected, "random write");
+      pointer = start + 16'(count);
+    endtask
+
+    task automatic random_read(bit [15:0] start, int count, bit current);
+      byte unsigned data[$];
+      bit           ack;
+      if (current) begin
+        env.i2c.read_current(count, ack, data);
+        lul_log::check(ack, "read without pointer not acknowledged");
+      end else env.read_regs(start, count, data);
+      read_bytes += count;
+      foreach (data[i])
+        lul_log::check(data[i] == expected_read(start + 16'(i)), $sformatf(
+                       "random read: 0x%04x (%s) reads 0x%02x, expected 0x%02x",
+                       start + 16'(i),
+                       reg_entry(
+                           start + 16'(i), env.copies
+                       ).name,
+                       data[i],
+                       expected_read(
+                           start + 16'(i)
+                       )
+                       ));
+      pointer = start + 16'(count);
+    endtask
+
+    task automatic body();
+      byte unsigned data[$];
+      int           transfers;
+
+      if (!$value$plusargs("TRANSFERS=%d", transfers)) transfers = 400;
+      env.i2c.set_speed(0);
+      env.check_identity();
+      pointer = 16'h0003;
+      random_write(RegCrcLo, 2);
+
+      for (int k = 0; k < transfers; k++) begin
+        bit [15:0] start = random_pointer();
+        int        count = int'($urandom_range(12, 1));
+        if (start == RegOrbitHi || start == RegCrcHi) start--;
+        if (start >= RegRoadBase && start < RegRoadEnd) start[1:0] = 2'd0;
+        if (int'(start) + count > 16'hFFFF) start = 16'hFFF0;
+        case ($urandom_range(4))
+          0, 1: random_write(start, count);
+          2, 3: random_read(start, count, 1'b0);
+          default: begin
+            if (int'(pointer) + count > 16'hFFFF) random_read(16'h0000, 1, 1'b0);
+            random_read(pointer, count, 1'b1);
+          end
+        endcase
+      end
+
+      lul_log::note($sformatf("%0d bytes written, %0d refused, %0d read", taken_bytes,
+                              refused_bytes, read_bytes));
+
+      // everything that can hold a value, read back whole
+      random_read(16'h0000, 18, 1'b0);
+      random_read(RegRoadBase, 256, 1'b0);
+      random_read(RegParamBase, ParamBytes, 1'b0);
+      env.configure(threshold, 8, 0, 1);
+      env.set_alarm_mask(8'h00);
+      env.write_reg(RegScrub, 8'(ResetScrub));
+      for (int r = 0; r < Roads; r++)
+        if (model.exists(RegRoadBase + 16'(4 * r + 3)) && model[RegRoadBase+16'(4*r+3)][0])
+          env.write_road(r, 0, 0, 0, 1'b0);
+      finish_checks();
     endtask
   endclass
 
@@ -875,9 +1037,11 @@ package lul_tb_control_tests_pkg;
       counter("LATE", high);
       lul_log::check(high == late + 320, $sformatf("LATE %0d, expected %0d", high, late + 320));
 
-      // CLEAR zeroes every counter
+      // CLEAR zeroes every counter, and only the counters
       env.write_reg(RegControl, 8'h05);
       read_one(RegControl, 8'h01, "CONTROL after CLEAR");
+      expect_status(8'h80, "after CLEAR");
+      read_expect(RegThreshold, '{8'(threshold), 8'd8, 8'd0, 8'd1}, "after CLEAR");
       read_all_counters(values);
       foreach (values[i])
         lul_log::check(values[i] == 0, $sformatf(
@@ -923,7 +1087,31 @@ package lul_tb_control_tests_pkg;
       longint      last;
 
       bring_up(8, 0, 1);
-      late_hits(AllLayers, 65535 + 40, last);
+
+      // DROP_L0 read while it rises by one a cycle: each read is a snapshot
+      // that moved on by the cycles between the reads
+      fork
+        late_hits(AllLayers, 65535 + 40, last);
+        begin
+          int unsigned value;
+          int unsigned previous;
+          longint      at;
+          longint      previous_at = -1;
+          env.wait_cycles(100);
+          for (int k = 0; k < 10; k++) begin
+            timed_counter(counter_address("", 0), value, at);
+            if (previous_at >= 0 && value < 16'hFFFF)
+              lul_log::check(
+                  longint'(value) - previous >= at - previous_at - 150 &&
+                      longint'(value) - previous <= at - previous_at + 150, $sformatf(
+                  "DROP_L0 read %0d at cycle %0d, then %0d at cycle %0d", previous, previous_at,
+                  value, at));
+            previous    = value;
+            previous_at = at;
+            env.wait_cycles(2000);
+          end
+        end
+      join
       read_all_counters(values);
       for (int l = 0; l < Layers; l++)
         lul_log::check(values[l] == 16'hFFFF, $sformatf("DROP_L%0d 0x%04x", l, values[l]));
@@ -1622,7 +1810,12 @@ package lul_tb_control_tests_pkg;
       test_reset_cut_i2c      reset_cut_i2c;
       test_reset_cut_traffic  reset_cut_traffic;
       test_reg_header         reg_header;
+      test_reg_random         reg_random;
       case (name)
+        "reg_random": begin
+          reg_random = new(env);
+          return reg_random;
+        end
         "reg_header": begin
           reg_header = new(env);
           return reg_header;
