@@ -5,4 +5,6 @@ dv/tb/lul_tb_pkg.sv
 dv/tb/lul_tb_tests_pkg.sv
 dv/tb/lul_tb_fault_tests_pkg.sv
 dv/tb/lul_tb_control_tests_pkg.sv
+dv/tb/lul_tb_campaign_pkg.sv
+dv/upset/lul_upset_hook.sv
 dv/tb/tb_top.sv

@@ -8,6 +8,7 @@ module tb_top;
   import lul_tb_tests_pkg::*;
   import lul_tb_fault_tests_pkg::*;
   import lul_tb_control_tests_pkg::*;
+  import lul_tb_campaign_pkg::*;
 
 `ifdef LUL_ENDCAP
   localparam lul_cfg_t Cfg = LulCfgEndcap;
@@ -102,6 +103,9 @@ module tb_top;
     end
   end
 
+  // upsets of the campaign, sites compiled in from the generated table
+  lul_upset_hook u_upset_hook (.clk(clk));
+
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
@@ -118,6 +122,7 @@ module tb_top;
     test = lul_test_factory::create(name, env);
     if (test == null) test = lul_fault_test_factory::create(name, env);
     if (test == null) test = lul_control_test_factory::create(name, env);
+    if (test == null) test = lul_campaign_test_factory::create(name, env);
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
       $fatal(1, "unknown test");
