@@ -20,7 +20,7 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units tests tests-vl accuracy mutants synth ci clean
+.PHONY: all lint elab test units tests tests-vl accuracy mutants upsets synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -115,5 +115,17 @@ MUTANT_UNITS := lul_mac_array lul_activation lul_road_builder lul_secded_dec lul
 
 mutants:
 	BUILD=$(BUILD) JOBS=4 bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+
+# -----------------------------------------------------------------------------
+# Upset campaign, both builds
+# -----------------------------------------------------------------------------
+
+UPSETS       ?= 5000
+UPSET_CHUNKS ?= 8
+
+upsets:
+	$(PYTHON) dv/upset/campaign.py --out $(BUILD)/upset --upsets $(UPSETS) --chunks $(UPSET_CHUNKS) \
+	  --jobs $(JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
+	  --verilator "$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps"
 
 ci: lint elab test mutants
