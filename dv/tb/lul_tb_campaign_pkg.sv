@@ -48,25 +48,44 @@ package lul_tb_campaign_pkg;
 
   // counts of the words of one window
   class lul_window_tally;
-    int     words;
-    int     correct;
-    int     flagged;
-    int     silent;
-    int     decision_flips;
-    int     missing;
-    int     extra;
-    string  details[$];
+    int    words;
+    int    correct;
+    int    flagged;
+    int    silent;
+    int    decision_flips;
+    int    missing;
+    int    extra;
+    int    extra_flagged;
+    string details        [$];
+
+    // A flagged word whose crossing or road was upset cannot be matched to
+    // its slot, so it stands for one of the missing words
+    function int missing_unexplained();
+      return (missing > extra_flagged) ? missing - extra_flagged : 0;
+    endfunction
 
     function lul_outcome_e outcome();
       if (silent > 0) return OutSilent;
-      if (missing > 0) return OutMissing;
-      if (extra > 0) return OutExtra;
-      if (flagged > 0) return OutFlagged;
+      if (missing_unexplained() > 0) return OutMissing;
+      if (extra > extra_flagged) return OutExtra;
+      if (flagged > 0 || extra_flagged > 0) return OutFlagged;
       return OutCorrect;
     endfunction
 
     function bit clean();
       return outcome() == OutCorrect;
+    endfunction
+
+    function void add(lul_window_tally other, string prefix);
+      words += other.words;
+      correct += other.correct;
+      flagged += other.flagged;
+      silent += other.silent;
+      decision_flips += other.decision_flips;
+      missing += other.missing;
+      extra += other.extra;
+      extra_flagged += other.extra_flagged;
+      foreach (other.details[i]) details.push_back({prefix, other.details[i]});
     endfunction
   endclass
 
@@ -147,6 +166,7 @@ package lul_tb_campaign_pkg;
         end
       end
       tally.extra++;
+      if (any_flag(w) || parity_bad) tally.extra_flagged++;
       tally.details.push_back($sformatf("extra seen %s", word_text(w)));
     endfunction
 
@@ -376,8 +396,7 @@ package lul_tb_campaign_pkg;
         probe_text = probe.clean() && probe.words > 0 ? "clean" : "failed";
         if (probe.words == 0) outcome = OutHang;
         else if (probe.outcome() > outcome) outcome = probe.outcome();
-        foreach (probe.details[i]) tally.details.push_back({"probe ", probe.details[i]});
-        tally.words += probe.words;
+        tally.add(probe, "probe ");
         if (!probe.clean() || probe.words == 0) begin
           reset = 1'b1;
           resets++;
@@ -388,10 +407,13 @@ package lul_tb_campaign_pkg;
 
       counts[outcome]++;
       $display(
-          "UPSET %0d site %0d bit %0d cycle %0d outcome %s words %0d correct %0d flagged %0d silent %0d flips %0d missing %0d extra %0d probe %s reset %0d",
+          {
+            "UPSET %0d site %0d bit %0d cycle %0d outcome %s words %0d correct %0d flagged %0d ",
+            "silent %0d flips %0d missing %0d extra %0d extra_flagged %0d probe %s reset %0d"
+          },
           id, site, bit_index, at, outcome_name(outcome), tally.words, tally.correct,
           tally.flagged, tally.silent, tally.decision_flips, tally.missing, tally.extra,
-          probe_text, reset);
+          tally.extra_flagged, probe_text, reset);
       foreach (tally.details[i]) $display("UPSET_WORD %0d %s", id, tally.details[i]);
       $display("UPSET_END %0d", id);
 
