@@ -87,6 +87,8 @@ def read_chunk(log, expected_ids):
     problems = []
     current = None
     done = False
+    if not pathlib.Path(log).exists():
+        return results, words, messages, [f"{log} is missing"]
     for line in pathlib.Path(log).read_text(errors="replace").splitlines():
         match = RESULT.match(line)
         if match:
@@ -108,6 +110,8 @@ def read_chunk(log, expected_ids):
         elif current is not None and not OWN.match(line):
             messages[current].append(line.strip())
     missing = sorted(set(expected_ids) - set(results))
+    for upset, result in results.items():
+        result["chunk"] = str(log)
     if not done:
         problems.append(f"{log}: the chunk did not finish")
     if missing:
@@ -130,8 +134,27 @@ def read_sites(folder):
 # Report
 # -----------------------------------------------------------------------------
 
+def earlier_upsets(results):
+    """Earlier upsets of the same variable in the same chunk with no reset between."""
+    earlier = {}
+    by_chunk = collections.defaultdict(list)
+    for upset in sorted(results):
+        by_chunk[results[upset]["chunk"]].append(upset)
+    for upsets in by_chunk.values():
+        seen = {}
+        for upset in upsets:
+            site = results[upset]["site"]
+            if site in seen:
+                earlier[upset] = seen[site]
+            seen[site] = upset
+            if results[upset].get("reset") == "1":
+                seen = {}
+    return earlier
+
+
 def report(build, results, words, messages, sites, summary):
     lines = [f"{'=' * 78}", f"{build} build", f"{'=' * 78}", "", summary.rstrip(), ""]
+    earlier = earlier_upsets(results)
 
     table = collections.defaultdict(collections.Counter)
     for result in results.values():
@@ -152,6 +175,7 @@ def report(build, results, words, messages, sites, summary):
     resets = sum(int(r.get("reset", "0")) for r in results.values())
     decision_flips = sum(1 for r in results.values()
                          if r["outcome"] == "silent" and int(r.get("flips", "0")) > 0)
+    unflagged = (totals["silent"] + totals["extra"]) / count if count else 1.0
     correct_ok = count > 0 and correct >= CORRECT_MIN
     silent_ok = count > 0 and silent <= SILENT_MAX
     lines.append(f"upsets                 {count}")
@@ -159,6 +183,7 @@ def report(build, results, words, messages, sites, summary):
                  f"  {'met' if correct_ok else 'MISSED'}")
     lines.append(f"silent wrong           {100 * silent:.2f} %  (at most {100 * SILENT_MAX:.1f} %)"
                  f"  {'met' if silent_ok else 'MISSED'}")
+    lines.append(f"silent or unflagged extra words      {100 * unflagged:.2f} %")
     lines.append(f"silent with a flipped decision bit  {decision_flips}")
     lines.append(f"resets after a bad window           {resets}")
     lines.append("")
@@ -173,6 +198,10 @@ def report(build, results, words, messages, sites, summary):
         lines.append(f"{upset:>5} {result['outcome']:<8} {path}[{result['bit']}] ({kind}, {unit}) "
                      f"cycle {result['cycle']}, words {result.get('words')}, "
                      f"probe {result.get('probe')}, reset {result.get('reset')}")
+        if upset in earlier:
+            first = results[earlier[upset]]
+            lines.append(f"        the same variable took upset {earlier[upset]} (bit {first['bit']}) "
+                         "earlier, with no reset between")
         for text in words.get(upset, [])[:6]:
             lines.append(f"        {text}")
         if len(words.get(upset, [])) > 6:
