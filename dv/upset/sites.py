@@ -185,6 +185,9 @@ class Shapes:
 
 Site = collections.namedtuple("Site", "unit kind path width enum")
 
+# the candidate records are an SRAM macro in the chip, not flops
+RECORD_RAM = "u_candidate_queue.u_records."
+
 
 def unit_of(path):
     parts = path.split(".")
@@ -218,7 +221,7 @@ def build_sites(found, memories, shapes, prefix, excluded_patterns):
         if kind == "flop":
             flop_bits += len(bits) if bits is not None else width
 
-        if "u_records." in path:
+        if path.startswith(RECORD_RAM):
             sram += len(bits) if bits is not None else width
             continue
         matched = [p for p in excluded_patterns if re.fullmatch(p, path)]
