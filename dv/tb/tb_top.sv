@@ -65,9 +65,6 @@ module tb_top;
   // upsets of the campaign, sites compiled in from the generated table
   lul_upset_hook u_upset_hook (.clk(clk));
 
-  // upsets of the campaign, sites compiled in from the generated table
-  lul_upset_hook u_upset_hook (.clk(clk));
-
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
