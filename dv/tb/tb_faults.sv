@@ -26,10 +26,10 @@
 `define LUL_RECORDS     `LUL_DUT.u_candidate_queue.u_records.g_flops.memory_q
 `define LUL_OUT_QUEUE   `LUL_DUT.u_output.u_queue
 `define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].entry_q
-`define LUL_CONFIG      `LUL_DUT.u_regfile.config_q
+`define LUL_CONFIG      `LUL_DUT.u_regfile.guarded_q
 `define LUL_REFRESH     `LUL_DUT.refresh_count_q
 `define LUL_RESET_SYNC  `LUL_DUT.u_reset_sync
-`define LUL_GATE_ROAD   `LUL_DUT.u_road_clock_gate.enable_q
+`define LUL_GATE_ROAD   `LUL_DUT.u_road_builder.u_clock_gate.enable_q
 `define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
 `define LUL_GATE_BANK1  `LUL_DUT.u_param_store.g_bank[1].u_bank_clock_gate.enable_q
 `define LUL_GATE_MAC0   `LUL_DUT.g_copy[0].u_mac_clock_gate.enable_q
@@ -159,7 +159,7 @@ module tb_faults
       FtRecord:    `LUL_RECORDS[index] = value[$bits(lul_record_word_t)-1:0];
       FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
       FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
-      FtConfig:    `LUL_CONFIG = value[$bits(lul_config_t)-1:0];
+      FtConfig:    `LUL_CONFIG = value[$bits(`LUL_CONFIG)-1:0];
       default:     ;
     endcase
   endfunction
