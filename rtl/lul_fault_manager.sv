@@ -190,13 +190,19 @@ module lul_fault_manager
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_q <= '0;
-    end else if (commit_d.valid || commit_q.valid) begin
-      commit_q <= commit_d;
-    end
-  end
+  // An upset of the head bit alone would leave the slot waiting for a head verdict that never
+  // comes, and the road without a word, so the commit cycle is held in three copies.
+  lul_tmr_reg #(
+      .T         (commit_t),
+      .ResetValue('0)
+  ) u_commit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (commit_d.valid || commit_q.valid),
+      .refresh_i(refresh_i),
+      .d_i      (commit_d),
+      .q_o      (commit_q)
+  );
 
   // ==========================================================================
   // Compare and vote
@@ -496,6 +502,57 @@ module lul_fault_manager
       verdict_o
   ))
   else $error("verdict with unknown bits");
+
+  // Commit rules, reckoned from the buffers without the vote logic above. R is the third result
+  // that the rules pick, and a step or head may be voted only when R repeats A1 or B1 (P1 or P2).
+  logic   first_same;
+  logic   known[Copies];
+  logic   r_defined;
+  value_t r_value;
+  logic   r_repeats;
+  logic   committing;
+
+  always_comb begin
+    first_same = filled[0] && filled[1] && (value[0] == value[1]);
+    for (int r = 0; r < Copies; r++) begin
+      known[r] = filled[ThirdBuffer+r] && ((filled[0] && value[ThirdBuffer+r] == value[0])
+                                           || (filled[1] && value[ThirdBuffer+r] == value[1]));
+    end
+
+    r_defined = filled[ThirdBuffer];
+    r_value   = value[ThirdBuffer];
+    if (Copies > 1) begin
+      if (filled[ThirdBuffer] && filled[ThirdBuffer+1]
+          && value[ThirdBuffer] == value[ThirdBuffer+1]) begin
+        r_defined = 1'b1;
+      end else begin
+        r_defined = known[0] != known[Copies-1];
+        if (known[Copies-1]) r_value = value[ThirdBuffer+1];
+      end
+    end
+
+    r_repeats  = r_defined && ((filled[0] && r_value == value[0])
+                               || (filled[1] && r_value == value[1]));
+    committing = current && !verdict_o.mismatch && !verdict_o.param_error;
+  end
+
+  differing_first_never_commits_unvoted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    committing && !commit_q.third |-> first_same)
+  else $error("slot %0d committed first results that differ", commit_slot);
+
+  vote_only_on_repeated_third :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    committing && commit_q.third |-> r_repeats && vote == ((value[0] & value[1])
+                                                          | (value[0] & r_value)
+                                                          | (value[1] & r_value)))
+  else $error("slot %0d voted without a third result that repeats a first one", commit_slot);
+
+  double_fault_never_commits_by_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    current && commit_q.third && !r_repeats |-> !commit[0] && !commit[1] && verdict_o.mismatch
+                                                && !verdict_o.corrected)
+  else $error("slot %0d committed a double fault", commit_slot);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
