@@ -46,18 +46,66 @@ units. ``lul_barrel`` and ``lul_endcap`` are thin wrappers that fix it.
 2.1 Ingest
 ----------
 
-Each layer has an elastic FIFO of 8 entries of 39 bits, a hit with its (39,32)
-SECDED code. The oldest hit is held decoded and corrected in a register beside
-the FIFO, and its match against the next crossing to close is registered too, so
-neither the decode nor the 8:1 read multiplexer lies on the close path. While that
-hit waits alone, the register is reloaded from its coded word every cycle, so an
-upset of the register lasts one cycle. Once a second hit has arrived, the
-register is a plain copy without check bits. The crossing counter, its phase bit and the closed
-pointer are held in ``lul_tmr_reg``.
+Each layer buffers up to 8 hits, every one of them with its (39,32) SECDED code.
+The oldest hit sits in a head register and the others in a store of 8 entries
+behind it, so the store never holds more than 7 and the slot at its write pointer
+is always free. A hit that arrives behind a head is written to that slot before it
+is judged, and only the write pointer waits for the acceptance compares. A hit
+that arrives at an empty layer is loaded into the head register the same way and
+becomes valid only if it is accepted. The wide write enables therefore depend on
+the valid input and on flops alone, and the acceptance compares drive a few
+pointer bits.
+
+The head register loads only when the head changes. Its word is decoded where it
+is read, so a single-bit error is corrected in the event and counted when the hit
+leaves. The match of the head against N, the next crossing to close, and its
+uncorrectable flag are registered. They are formed from the head, the store
+output or the arriving hit for both values N can take, and the pop and the move
+of N only select, so neither a decoder nor the 8:1 read multiplexer lies on the
+close path. A head that turns uncorrectable while it waits leaves the event at
+once and is discarded at the next close. In the cycle in which the error appears
+it still counts towards MIN_HITS, because the decode would otherwise lengthen the
+close path. The refresh strobe recomputes both flags.
+
+Under the acceptance rules a head that does not hold N lies in (N, counter]. A
+head outside that range can only come from an upset, for example a multi-bit
+error that forms another codeword or an upset of the newest crossing that lets a
+hit in out of order. Such a head is marked stale one cycle after the compare with
+the counter sees it, and the next close discards it, so that compare stays off
+the pop.
+
+The control state is voted in ``lul_tmr_reg`` instances, listed in the following
+table. The occupancy of a store is the difference of its pointers.
+
+=====================================================  =====  =============================
+State                                                  Bits   Held as
+=====================================================  =====  =============================
+head valid, read and write pointers, flush count       11     one voted register per layer
+crossing counter, phase                                13     two voted registers
+closed pointer, span                                   24     two voted registers
+orbit length in use, started                           13     one voted register
+=====================================================  =====  =============================
+
+The crossing of the newest buffered hit, which the order check reads, is a plain
+register.
 
 Acceptance compares distances modulo the orbit length. A distance is one
 subtraction and a conditional addition of the orbit length, so no divider is
-needed. The bound on the span keeps every distance below one orbit.
+needed. The span, the distance from N to the counter, is kept in its own register
+that follows both moves.
+
+The closed pointer falls behind while the road builder cannot take an event. Once
+the span reaches ORBIT - 8 and N does not close normally, N is closed without an
+event, one crossing a cycle. The span therefore never exceeds ORBIT - 8, and hits
+of the next orbit never alias onto a pending crossing. The road builder takes an
+event whenever one of its two event buffers is free, and the candidate pool never
+holds it, because a candidate that finds the pool full is dropped. The longest
+single stall is the write-out of an event in which all 64 roads pass, 8 cycles a
+road or about 260 crossings. With the FIFOs full at every crossing the closed
+pointer settles about 8 such stalls, some 2,050 crossings, behind the counter. The
+default orbit of 3564 crossings is therefore never lapped, while an orbit shorter
+than about 2,060 crossings can be. These figures come from the road builder's RTL
+and have not been measured.
 
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module lul_ingest #(
-    parameter lul_pkg::lul_cfg_t Cfg = lul_pkg::LulCfgBarrel
+    parameter lul_pkg::lul_cfg_t Cfg     = lul_pkg::LulCfgBarrel,
+    parameter type               event_t = lul_pkg::lul_event_t
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -16,7 +17,7 @@ module lul_ingest #(
     input  lul_pkg::lul_config_t                              config_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                              event_valid_o,
-    output lul_pkg::lul_event_t                               event_o,
+    output event_t                                            event_o,
     input  logic                                              event_ready_i,
     output lul_pkg::lul_ingest_events_t                       events_o,
     output logic                                              loss_o
@@ -34,33 +35,37 @@ module lul_ingest #(
   // The orbit length in use is held so that a change restarts the counter
   // with the old length still applied for that one cycle. The first cycle
   // after reset takes the configured length directly without a restart.
-  logic      started_q;
-  crossing_t orbit_q;
-  crossing_t orbit;
-  crossing_t orbit_last;
-  logic      orbit_changed;
-  logic      restart;
+  // Both are voted, because an upset of the held length would restart the
+  // counter and flush every FIFO.
+  typedef struct packed {
+    logic      started;
+    crossing_t orbit;
+  } orbit_state_t;
 
-  assign orbit_changed = (config_i.orbit_length != orbit_q);
-  assign restart       = started_q && orbit_changed;
-  assign orbit         = started_q ? orbit_q : config_i.orbit_length;
+  orbit_state_t orbit_state_q;
+  logic         started;
+  crossing_t    orbit;
+  crossing_t    orbit_last;
+  logic         orbit_changed;
+  logic         restart;
+
+  assign started       = orbit_state_q.started;
+  assign orbit_changed = (config_i.orbit_length != orbit_state_q.orbit);
+  assign restart       = started && orbit_changed;
+  assign orbit         = started ? orbit_state_q.orbit : config_i.orbit_length;
   assign orbit_last    = orbit - 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else if (!started_q) begin
-      started_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orbit_q <= crossing_t'(lul_pkg::DefaultOrbit);
-    end else if (orbit_changed) begin
-      orbit_q <= config_i.orbit_length;
-    end
-  end
+  lul_tmr_reg #(
+      .T         (orbit_state_t),
+      .ResetValue({1'b0, crossing_t'(lul_pkg::DefaultOrbit)})
+  ) u_orbit (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (!started || orbit_changed),
+      .refresh_i(refresh_i),
+      .d_i      (orbit_state_t'{started: 1'b1, orbit: config_i.orbit_length}),
+      .q_o      (orbit_state_q)
+  );
 
   // ==========================================================================
   // Crossing counter
@@ -176,6 +181,7 @@ module lul_ingest #(
   // ==========================================================================
 
   logic [Layers-1:0] match;
+  logic [Layers-1:0] hit_valid;
   logic [Layers-1:0] draining;
   lul_pkg::lul_event_hit_t [Layers-1:0] hits;
 
@@ -185,6 +191,7 @@ module lul_ingest #(
     ) u_layer (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .refresh_i    (refresh_i),
         .valid_i      (layer_valid_i[l]),
         .hit_i        (layer_hit_i[l]),
         .orbit_i      (orbit),
@@ -197,6 +204,7 @@ module lul_ingest #(
         .lap_i        (lap),
         .flush_i      (flush),
         .match_o      (match[l]),
+        .hit_valid_o  (hit_valid[l]),
         .hit_o        (hits[l]),
         .draining_o   (draining[l]),
         .late_o       (events_o.late[l]),
@@ -253,7 +261,7 @@ module lul_ingest #(
   assign close = due && !(|draining) && (event_ready_i || drop_event);
 
   assign event_valid_o = close && !drop_event;
-  assign event_o = '{crossing: open_q, mask: match, hits: hits};
+  assign event_o = '{crossing: open_q, mask: hit_valid, hits: hits};
 
   // ==========================================================================
   // Lapped close

@@ -8,6 +8,7 @@ module lul_ingest_layer #(
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    refresh_i,
     input  logic                    valid_i,
     input  lul_pkg::lul_hit_t       hit_i,
     input  lul_pkg::crossing_t      orbit_i,
@@ -20,6 +21,7 @@ module lul_ingest_layer #(
     input  logic                    lap_i,
     input  logic                    flush_i,
     output logic                    match_o,
+    output logic                    hit_valid_o,
     output lul_pkg::lul_event_hit_t hit_o,
     output logic                    draining_o,
     output logic                    late_o,
@@ -31,49 +33,81 @@ module lul_ingest_layer #(
     output logic                    corrected_o
 );
 
+  localparam int unsigned PtrWidth = $clog2(Depth);
+
   typedef logic [lul_pkg::HitCodeBits-1:0] code_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  localparam count_t FullStore = count_t'(Depth - 1);
+  // voted control state
+  typedef struct packed {
+    logic   head_valid;
+    ptr_t   read_ptr;
+    ptr_t   write_ptr;
+    count_t drain;
+  } control_t;
+
+  if (Depth != (1 << PtrWidth)) begin : g_depth_check
+    $error("lul_ingest_layer: Depth must be a power of two");
+  end
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  // The head entry is held decoded in head_q. Once it has left the FIFO
-  // (ahead_q) the FIFO output is the next entry, and its decode runs beside
-  // the close decision. A head that arrives alone stays in the FIFO, and
-  // head_q is reloaded from it every cycle, which breaks the rule of loads
-  // on change only. The coded word then remains the reference while such a
-  // head waits, so an upset in it is corrected or reported at the pop and an
-  // upset in the copy lasts one cycle. The head leaves the FIFO in the first
-  // cycle that brings a hit to the layer, accepted or not, because the FIFO
-  // pop must not wait for the judgement of that hit.
+  // The oldest hit sits in head_code_q with its check bits, the others in the
+  // store behind it. The store therefore holds at most Depth - 1 hits, so the
+  // slot at the write pointer is always free. Every hit that arrives behind
+  // a head is written there before it is judged, and only the pointer waits
+  // for the acceptance compares, which keeps them off the wide write enables.
+  control_t          control_q;
+  control_t          control_d;
+  logic              control_load;
+
+  code_t             storage_q    [Depth];
+  code_t             head_code_q;
   code_t             push_code;
   code_t             store_code;
+  // only the crossing of the next head is read
+  // verilator lint_off UNUSEDSIGNAL
   lul_pkg::lul_hit_t store_hit;
-  logic              store_single;
+  // verilator lint_on UNUSEDSIGNAL
   logic              store_double;
-  logic              store_push;
-  logic              store_pop;
-  count_t            store_count;
-  logic              store_full;
+  lul_pkg::lul_hit_t head_hit;
+  logic              head_single;
+  logic              head_double;
+
+  ptr_t              store_count;
   logic              store_empty;
-
-  lul_pkg::lul_hit_t head_q;
-  logic              head_single_q;
-  logic              head_double_q;
-  logic              ahead_q;
-  logic              ahead_d;
-  logic              head_load;
-  logic              head_bypass;
-
+  logic              head_valid;
   logic              empty;
   logic              full;
-  logic              one;
   count_t            count;
+  count_t            drain;
+
   logic              push;
   logic              pop;
+  logic              empty_after;
+  logic              take_store;
+  logic              store_push;
+  logic              store_write;
+  logic              head_load;
+
+  assign head_valid  = control_q.head_valid;
+  assign drain       = control_q.drain;
+  assign store_count = control_q.write_ptr - control_q.read_ptr;
+  assign store_empty = (store_count == '0);
+
+  assign empty       = !head_valid;
+  assign full        = head_valid && (store_count == ptr_t'(Depth - 1));
+  assign count       = count_t'(store_count) + count_t'(head_valid);
+
+  // layer empty after this cycle's pop, so a pushed hit becomes the head
+  assign empty_after = !head_valid || (pop && store_empty);
+  assign take_store  = pop && !store_empty;
+  assign store_push  = push && !empty_after;
+  assign store_write = valid_i && head_valid;
+  assign head_load   = take_store || (valid_i && empty_after);
 
   lul_secded_enc #(
       .DataWidth(32)
@@ -82,65 +116,92 @@ module lul_ingest_layer #(
       .code_o(push_code)
   );
 
-  lul_fifo #(
-      .T    (code_t),
-      .Depth(Depth)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (store_push),
-      .data_i (push_code),
-      .full_o (store_full),
-      .pop_i  (store_pop),
-      .data_o (store_code),
-      .empty_o(store_empty),
-      .count_o(store_count)
+  always_ff @(posedge clk_i) begin
+    if (store_write) storage_q[control_q.write_ptr] <= push_code;
+  end
+
+  assign store_code = storage_q[control_q.read_ptr];
+
+  // A hit refused at an empty layer is loaded too, and stays invalid.
+  always_ff @(posedge clk_i) begin
+    if (head_load) head_code_q <= take_store ? store_code : push_code;
+  end
+
+  // The store decode serves the match of the next head only.
+  lul_secded_dec #(
+      .DataWidth(32)
+  ) u_store_dec (
+      .code_i  (store_code),
+      .data_o  (store_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .single_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .double_o(store_double)
   );
 
   lul_secded_dec #(
       .DataWidth(32)
-  ) u_dec (
-      .code_i  (store_code),
-      .data_o  (store_hit),
-      .single_o(store_single),
-      .double_o(store_double)
+  ) u_head_dec (
+      .code_i  (head_code_q),
+      .data_o  (head_hit),
+      .single_o(head_single),
+      .double_o(head_double)
   );
 
-  // layer occupancy, the FIFO count plus the head held outside it
-  assign empty       = !ahead_q && store_empty;
-  assign full        = ahead_q && (store_count == FullStore);
-  assign one         = ahead_q ? store_empty : !store_empty;
-  assign count       = store_count + count_t'(ahead_q);
+  // ==========================================================================
+  // Control state
+  // ==========================================================================
 
-  assign store_push  = push;
-  assign store_pop   = ahead_q ? pop && !store_empty : pop || (!empty && valid_i);
-  assign ahead_d     = ahead_q ? !(pop && store_empty) : !empty && valid_i && !pop;
+  count_t drain_d;
+  count_t count_next;
 
-  // A pushed hit becomes the head when the layer is empty after the pop.
-  // Its decode would give the hit itself with no error.
-  assign head_bypass = ahead_q ? store_empty : empty || pop;
-  assign head_load   = ahead_q ? pop : push || (!empty && !pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ahead_q <= 1'b0;
-    end else if (ahead_q != ahead_d) begin
-      ahead_q <= ahead_d;
-    end
+  always_comb begin
+    count_next = count;
+    if (push && !pop) count_next = count + 1'b1;
+    if (pop && !push) count_next = count - 1'b1;
   end
+
+  assign drain_d = flush_i ? count_next : drain - 1'b1;
+
+  always_comb begin
+    control_d            = control_q;
+    control_d.head_valid = !empty_after || push;
+    control_d.read_ptr   = control_q.read_ptr + ptr_t'(take_store);
+    control_d.write_ptr  = control_q.write_ptr + ptr_t'(store_push);
+    if (flush_i || draining_o) control_d.drain = drain_d;
+  end
+
+  // A hit that is refused reloads the same state. The valid input stands
+  // for the push in the enable, which would otherwise wait for the compares.
+  assign control_load = valid_i || pop || flush_i;
+
+  lul_tmr_reg #(
+      .T         (control_t),
+      .ResetValue(control_t'('0))
+  ) u_control (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (control_load),
+      .refresh_i(refresh_i),
+      .d_i      (control_d),
+      .q_o      (control_q)
+  );
 
   // ==========================================================================
   // Head crossing against N
   // ==========================================================================
 
-  // The match of the head against N is kept registered for the cycle ahead.
-  // Every candidate head is compared with both values N can take, and the
-  // pop and the move of N only select, so the match count that decides the
-  // close starts from flops.
+  // The match of the head against N and its uncorrectable flag are kept
+  // registered for the cycle ahead. Every candidate head is compared with
+  // both values N can take, and the pop and the move of N only select, so
+  // the match count and the pop at a close start from flops. The refresh
+  // strobe recomputes both, which bounds the life of an upset in them.
   logic match_q;
   logic match_d;
+  logic double_q;
+  logic match_load;
+  logic head_stays;
   logic head_open_d;
-  logic empty_d;
   logic double_d;
   logic hold_stay;
   logic hold_move;
@@ -149,46 +210,40 @@ module lul_ingest_layer #(
   logic bypass_stay;
   logic bypass_move;
 
-  assign hold_stay   = (head_q.crossing == open_i);
-  assign hold_move   = (head_q.crossing == open_next_i);
+  assign hold_stay   = (head_hit.crossing == open_i);
+  assign hold_move   = (head_hit.crossing == open_next_i);
   assign store_stay  = (store_hit.crossing == open_i);
   assign store_move  = (store_hit.crossing == open_next_i);
   assign bypass_stay = (hit_i.crossing == open_i);
   assign bypass_move = (hit_i.crossing == open_next_i);
 
+  // The selects never wait for the acceptance of the arriving hit. When the
+  // head neither stays nor comes from the store, only a pushed hit can
+  // become the head.
+  assign head_stays  = head_valid && !pop;
+
   always_comb begin
-    if (!head_load) begin
-      head_open_d = open_move_i ? hold_move : hold_stay;
-    end else if (head_bypass) begin
-      head_open_d = open_move_i ? bypass_move : bypass_stay;
-    end else begin
+    if (take_store) begin
       head_open_d = open_move_i ? store_move : store_stay;
+    end else if (head_stays) begin
+      head_open_d = open_move_i ? hold_move : hold_stay;
+    end else begin
+      head_open_d = open_move_i ? bypass_move : bypass_stay;
     end
   end
 
-  assign empty_d  = !push && (pop ? one : empty);
-  assign double_d = head_load ? !head_bypass && store_double : head_double_q;
-  assign match_d  = !empty_d && !double_d && head_open_d;
+  assign double_d   = take_store ? store_double : head_stays && head_double;
+  assign match_d    = control_d.head_valid && !double_d && head_open_d;
+  assign match_load = head_load || valid_i || pop || open_move_i || refresh_i ||
+                      (head_valid && head_double);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_q <= 1'b0;
-    end else if (head_load || open_move_i || pop) begin
-      match_q <= match_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (head_load) begin
-      if (head_bypass) begin
-        head_q        <= hit_i;
-        head_single_q <= 1'b0;
-        head_double_q <= 1'b0;
-      end else begin
-        head_q        <= store_hit;
-        head_single_q <= store_single;
-        head_double_q <= store_double;
-      end
+      match_q  <= 1'b0;
+      double_q <= 1'b0;
+    end else if (match_load) begin
+      match_q  <= match_d;
+      double_q <= control_d.head_valid && double_d;
     end
   end
 
@@ -208,32 +263,54 @@ module lul_ingest_layer #(
   // Head at a close
   // ==========================================================================
 
+  // Under the acceptance rules a head that does not hold N lies in
+  // (N, counter]. A head outside it can only come from an upset, and it is
+  // marked stale one cycle later, so the compare with the counter stays off
+  // the pop. The mark is dropped whenever the head or N changes.
   logic head_low;
   logic head_in_orbit;
   logic head_ahead;
+  logic head_bad;
   logic head_drop;
   logic close_pop;
+  logic stale_q;
+  logic stale_d;
 
-  assign head_low = (head_q.crossing < open_i);
-  assign head_in_orbit = (head_q.crossing < orbit_i);
+  assign head_low = (head_hit.crossing < open_i);
+  assign head_in_orbit = (head_hit.crossing < orbit_i);
 
   // in (N, counter], so the head waits for a later close
-  assign head_ahead = head_in_orbit && !match_q && not_after(
-      head_q.crossing, head_low, counter_i, counter_low_i
+  assign head_ahead = head_in_orbit && not_after(
+      head_hit.crossing, head_low, counter_i, counter_low_i
   );
 
-  assign match_o = match_q;
-  assign head_drop = !empty && !head_double_q && !head_ahead && (lap_i || !match_q);
-  assign close_pop = !empty && (head_double_q || !head_ahead);
+  assign stale_d = head_stays && !open_move_i && !head_double && !match_q && !head_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else if (stale_d != stale_q) begin
+      stale_q <= stale_d;
+    end
+  end
+
+  // A head whose double-bit error appeared this cycle still counts in the
+  // match, because the decode would lengthen the close path. It is left out
+  // of the event and counted as an error.
+  assign match_o     = match_q;
+  assign hit_valid_o = match_q && !head_double;
+  assign head_bad    = double_q || (match_q && head_double);
+  assign head_drop   = head_valid && !head_bad && (stale_q || (lap_i && match_q));
+  assign close_pop   = head_valid && (double_q || match_q || stale_q);
 
   always_comb begin
     hit_o = '0;
-    if (match_o) begin
-      hit_o.straw  = head_q.straw;
-      hit_o.drift  = head_q.drift;
-      hit_o.tot    = head_q.tot;
-      hit_o.ht     = head_q.ht;
-      hit_o.parity = ^{head_q.straw, head_q.drift, head_q.tot, head_q.ht};
+    if (hit_valid_o) begin
+      hit_o.straw  = head_hit.straw;
+      hit_o.drift  = head_hit.drift;
+      hit_o.tot    = head_hit.tot;
+      hit_o.ht     = head_hit.ht;
+      hit_o.parity = ^{head_hit.straw, head_hit.drift, head_hit.tot, head_hit.ht};
     end
   end
 
@@ -243,12 +320,11 @@ module lul_ingest_layer #(
 
   // Each check is formed for both positions of the closed pointer (N with a
   // close this cycle, N - 1 without), and close_i only selects the results,
-  // so the hit compares run beside the close decision. The newest entry never sits at
-  // the pointer itself, because the pointer only passes a crossing by
-  // popping it at the head, so its order from N holds in both cases.
+  // so the hit compares run beside the close decision. The newest entry
+  // never sits at the pointer itself, because the pointer only passes a
+  // crossing by popping it at the head, so its order from N holds in both
+  // cases.
   lul_pkg::crossing_t newest_q;
-  count_t             drain_q;
-  count_t             drain_d;
   count_t             live_count;
   logic               live_one;
   logic               live_many;
@@ -281,7 +357,7 @@ module lul_ingest_layer #(
   assign hit_behind = not_after(hit_i.crossing, hit_low, newest_q, newest_low);
 
   // entries left after this cycle's pop, none of them being flushed
-  assign live_count = count - drain_q;
+  assign live_count = count - drain;
   assign live_one = (live_count == count_t'(1));
   assign live_many = (live_count > count_t'(1));
 
@@ -309,7 +385,6 @@ module lul_ingest_layer #(
   assign overflow_o = close_i ? overflow_close : overflow_hold;
   assign push = close_i ? push_close : push_hold;
 
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       newest_q <= '0;
@@ -325,38 +400,16 @@ module lul_ingest_layer #(
   // A flush cannot clear the FIFO in place, so the entries held at the end
   // of the flush cycle leave one a cycle from the head, each with a pulse.
   // Hits pushed meanwhile queue behind them.
-  count_t count_up;
-  count_t count_down;
-  count_t count_next;
-
-  assign draining_o = (drain_q != '0);
-  assign count_up   = count + 1'b1;
-  assign count_down = count - 1'b1;
-
-  always_comb begin
-    count_next = count;
-    if (push && !pop) count_next = count_up;
-    if (pop && !push) count_next = count_down;
-  end
-
-  assign drain_d = flush_i ? count_next : drain_q - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q <= '0;
-    end else if (flush_i || draining_o) begin
-      drain_q <= drain_d;
-    end
-  end
+  assign draining_o = (drain != '0);
 
   // ==========================================================================
   // Pulses
   // ==========================================================================
 
   assign discard_o   = close_i && head_drop;
-  assign ecc_error_o = close_i && !empty && head_double_q;
+  assign ecc_error_o = close_i && head_valid && head_bad;
   assign flush_o     = draining_o;
-  assign corrected_o = pop && head_single_q;
+  assign corrected_o = pop && head_single;
 
   // ==========================================================================
   // Assertions
@@ -380,28 +433,23 @@ module lul_ingest_layer #(
   else $error("lul_ingest_layer: more than one drop reason for a head");
 
   a_drain_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_q <= count)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain <= count)
   else $error("lul_ingest_layer: more entries to flush than held");
 
   a_head_open_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      match_q == (!empty && !head_double_q && (head_q.crossing == open_i)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_double |->
+      match_q == (head_valid && (head_hit.crossing == open_i)) && !double_q)
   else $error("lul_ingest_layer: registered head match disagrees with N");
 
-  a_ahead_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ahead_q ? (count != '0) : (count <= count_t'(1)))
-  else $error("lul_ingest_layer: head and FIFO out of step");
-
-  a_store_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_full)
-  else $error("lul_ingest_layer: FIFO full behind the head");
+  a_store_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_valid |-> store_empty)
+  else $error("lul_ingest_layer: FIFO entries without a head");
 
   // The head left after a close lies in (P, counter] with the new P.
   a_head_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i && !flush_i |=>
-      empty || head_double_q || (head_in_orbit && not_after(
-      head_q.crossing, head_low, counter_i, counter_low_i
+      empty || head_double || (head_in_orbit && not_after(
+      head_hit.crossing, head_low, counter_i, counter_low_i
   )))
   else $error("lul_ingest_layer: head outside (P, counter] after a close");
   /* verilator lint_on SYNCASYNCNET */

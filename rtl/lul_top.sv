@@ -109,7 +109,8 @@ module lul_top
   logic               ingest_loss;
 
   lul_ingest #(
-    .Cfg(Cfg)
+    .Cfg    (Cfg),
+    .event_t(lul_event_t)
   ) u_ingest (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),

@@ -665,44 +665,65 @@ module tb_ingest;
     end_test();
   endtask
 
+  // Errors are deposited in place. A force on a flop that is released
+  // before the next edge leaves the flipped value in it.
+`define LUL_FLIP(target, bits) \
+    begin \
+      corrupt_code = (target) ^ (bits); \
+      force target = corrupt_code; \
+      #1 release target; \
+    end
+
+  // entry k of the store of the error layer, k = 0 being next behind the head
+  task automatic flip_store(int entry, logic [HitCodeBits-1:0] bits);
+    int slot = (int'(dut.g_layer[EccLayer].u_layer.control_q.read_ptr) + entry) % Depth;
+    case (slot)
+      0: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[0], bits)
+      1: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[1], bits)
+      2: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[2], bits)
+      3: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[3], bits)
+      4: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[4], bits)
+      5: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[5], bits)
+      6: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[6], bits)
+      default: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[7], bits)
+    endcase
+  endtask
+
   task automatic test_single_error();
     begin_test("single-bit error in a FIFO entry");
     start(3564, 5, 1, 1);
     run_to(60, 0);
     drive_hit(EccLayer, 60);
     step();
-    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] ^ (HitCodeBits'(1) << 27);
-    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = corrupt_code;
-    m_fifo[EccLayer][0].error = Single;
-    step();
-    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
     run_to(61, 0);
     drive_hit(EccLayer, 61);
     step();
-    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1] ^ (HitCodeBits'(1) << 35);
-    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1] = corrupt_code;
+    flip_store(0, HitCodeBits'(1) << 35);
     m_fifo[EccLayer][1].error = Single;
+    run_to(62, 0);
+    drive_hit(EccLayer, 62);
     step();
-    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[1];
+    flip_store(1, HitCodeBits'(1) << 27);
+    m_fifo[EccLayer][2].error = Single;
     steps(30);
     expect_true(tally[Corrected][EccLayer] == 2, "corrections not reported");
-    expect_true(seen_event(60, 1 << EccLayer) && seen_event(61, 1 << EccLayer),
-                "corrected hits missing from the events");
+    expect_true(seen_event(60, 1 << EccLayer) && seen_event(61, 1 << EccLayer) &&
+                seen_event(62, 1 << EccLayer), "corrected hits missing from the events");
     expect_true(drops() == 0, "unexpected drops");
 
     // a corrected entry that leaves through a flush
     run_to(90, 0);
     drive_hit(EccLayer, 90);
     step();
-    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2] ^ HitCodeBits'(1);
-    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2] = corrupt_code;
-    m_fifo[EccLayer][0].error = Single;
+    run_to(91, 0);
+    drive_hit(EccLayer, 91);
     step();
-    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[2];
+    flip_store(0, HitCodeBits'(1));
+    m_fifo[EccLayer][1].error = Single;
     bunch_reset = 1'b1;
     step();
     steps(5);
-    expect_true(tally[Corrected][EccLayer] == 3 && tally[Flush][EccLayer] == 1,
+    expect_true(tally[Corrected][EccLayer] == 3 && tally[Flush][EccLayer] == 2,
                 "flushed entry not reported as corrected");
     end_test();
   endtask
@@ -714,52 +735,90 @@ module tb_ingest;
     drive_hit(EccLayer, 70);
     drive_hit(EccLayer + 1, 70);
     step();
-    corrupt_code = dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] ^
-        ((HitCodeBits'(1) << 3) | (HitCodeBits'(1) << 20));
-    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = corrupt_code;
-    m_fifo[EccLayer][0].error = Double;
+    run_to(71, 0);
+    drive_hit(EccLayer, 71);
     step();
-    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
-
-    // The next close pops the entry, so an older crossing than the one it
-    // held is taken in that cycle.
-    while (!close_now()) step();
-    drive_hit(EccLayer, 68);
-    step();
+    flip_store(0, (HitCodeBits'(1) << 3) | (HitCodeBits'(1) << 20));
+    m_fifo[EccLayer][1].error = Double;
     steps(30);
     expect_true(tally[EccError][EccLayer] == 1, "uncorrectable entry not reported");
-    expect_true(seen_event(68, 1 << EccLayer), "event 68 missing");
-    expect_true(seen_event(70, 1 << (EccLayer + 1)), "event 70 wrong");
+    expect_true(seen_event(70, 3 << EccLayer), "event 70 wrong");
+    expect_true(!seen_event(71, 1 << EccLayer), "uncorrectable hit offered");
     expect_true(drops() == 1, "unexpected drops");
     end_test();
   endtask
 
-  // The forged heads break the FIFO invariant on purpose, so they are placed
-  // while the close stalls and are discarded by the next close, before the
-  // head check after a close can see them. Crossing 101 lies beyond the
+  // Errors deposited in heads that wait in their registers. The head of the
+  // error layer is N and matches when it turns uncorrectable, so it must
+  // leave the match at once. A waiting head is never reloaded, so the
+  // deposited words stay until the heads leave.
+  task automatic test_head_errors();
+    logic [HitCodeBits-1:0] single_word;
+    begin_test("single- and double-bit errors in waiting heads");
+    start(3564, 2, 1, 1);
+    ready = 1'b0;
+    run_to(80, 0);
+    drive_hit(EccLayer, 80);
+    drive_hit(EccLayer + 1, 80);
+    drive_hit(EccLayer + 2, 80);
+    step();
+    run_to(81, 0);
+    drive_hit(EccLayer + 1, 81);
+    drive_hit(EccLayer + 3, 81);
+    step();
+    steps(8);
+    expect_true(!close_now() && model_open() == 80, "crossing 80 not waiting");
+
+    `LUL_FLIP(dut.g_layer[EccLayer].u_layer.head_code_q, HitCodeBits'(3) << 30)
+    m_fifo[EccLayer][0].error = Double;
+    `LUL_FLIP(dut.g_layer[EccLayer+1].u_layer.head_code_q, HitCodeBits'(1) << 24)
+    m_fifo[EccLayer+1][0].error = Single;
+    `LUL_FLIP(dut.g_layer[EccLayer+3].u_layer.head_code_q, HitCodeBits'(1) << 37)
+    m_fifo[EccLayer+3][0].error = Single;
+    single_word = corrupt_code;
+    steps(12);
+    expect_true(dut.g_layer[EccLayer+3].u_layer.head_code_q == single_word,
+                "waiting head reloaded");
+
+    ready = 1'b1;
+    steps(20);
+    expect_true(seen_event(80, 6 << EccLayer), "event 80 wrong");
+    expect_true(seen_event(81, 10 << EccLayer), "event 81 wrong");
+    expect_true(tally[EccError][EccLayer] == 1, "uncorrectable head not reported");
+    expect_true(tally[Corrected][EccLayer+1] == 1 && tally[Corrected][EccLayer+3] == 1,
+                "corrected heads not reported");
+    expect_true(drops() == 1, "unexpected drops");
+    end_test();
+  endtask
+
+  // The forged heads hold crossings other than N, so their registered match
+  // stays true. A stale head is marked a cycle after it appears, so the
+  // close waits one cycle after the forge. Crossing 101 lies beyond the
   // orbit but within the span when counted from 98.
   task automatic test_impossible_head();
     begin_test("valid codewords of impossible crossings at the heads");
     start(100, 3, 1, 1);
     run_to(98, 0);
-    drive_hit(EccLayer, 98);
     drive_hit(EccLayer + 1, 98);
-    drive_hit(EccLayer + 2, 98);
+    step();
+    run_to(99, 0);
+    drive_hit(EccLayer, 99);
+    drive_hit(EccLayer + 2, 99);
     ready = 1'b0;
     step();
     steps(10);
     forged_hit = '{crossing: crossing_t'(50), straw: 8'h5a, drift: 5'h3, tot: 6'h11, ht: 1'b1};
     #1;
-    corrupt_code = forged_code;
-    force dut.g_layer[EccLayer+2].u_layer.u_fifo.storage_q[0] = corrupt_code;
+    `LUL_FLIP(dut.g_layer[EccLayer+2].u_layer.head_code_q,
+              dut.g_layer[EccLayer+2].u_layer.head_code_q ^ forged_code)
     m_fifo[EccLayer+2][0].hit = forged_hit;
+    step();
     forged_hit.crossing = 101;
     #1;
-    force dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0] = forged_code;
+    `LUL_FLIP(dut.g_layer[EccLayer].u_layer.head_code_q,
+              dut.g_layer[EccLayer].u_layer.head_code_q ^ forged_code)
     m_fifo[EccLayer][0].hit = forged_hit;
     step();
-    release dut.g_layer[EccLayer].u_layer.u_fifo.storage_q[0];
-    release dut.g_layer[EccLayer+2].u_layer.u_fifo.storage_q[0];
     ready = 1'b1;
     steps(30);
     expect_true(tally[Discard][EccLayer] == 1 && tally[Discard][EccLayer+2] == 1,
@@ -922,6 +981,7 @@ module tb_ingest;
     test_enable();
     test_single_error();
     test_double_error();
+    test_head_errors();
     test_impossible_head();
     test_lap();
     test_orbit_change();
