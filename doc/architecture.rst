@@ -205,6 +205,20 @@ A passing CRC check switches the bank pointer at once. The checked bank can then
 never be written before its first use, because the host window always addresses
 the other bank and refuses writes to it while a road still holds it.
 
+3.5 Output
+----------
+
+A retired road is formatted into its decision word, encoded with the (72,64)
+SECDED code and written to a queue of 4 entries. The loss pulses of the ingest,
+the road builder and the pool arrive late in the cycle, so they are registered on
+entry, and every source is delayed by one cycle alike. A word therefore reports
+every loss up to the cycle before it is queued. The configuration error is taken
+in the cycle the word is queued. The head word is decoded at the port. A corrected
+error sets its corrected flag, an uncorrectable one its uncorrectable flag, and
+the parity bit is formed again. The read and write pointers, each with a wrap bit,
+and the sticky loss flag are held in one ``lul_tmr_reg`` of 7 bits, and the
+registered loss pulse in another of 1 bit.
+
 4. Reset, clocks and protection
 ===============================
 
@@ -218,5 +232,5 @@ them. They load on their enable and on a refresh strobe every 64 cycles.
 The protection map is being completed. Built so far: SECDED on FIFO entries,
 parameter words and output queue entries, parity on event hits, candidate
 headers, records and road entries, TMR on the sequencer slots, the committed
-state, the crossing counter and the bank pointer, and the full compare of every
-step.
+state, the ingest and output control state and the bank pointer, and the full
+compare of every step.

@@ -5,11 +5,13 @@
 module lul_output
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg      = LulCfgBarrel,
+    parameter type      retire_t = lul_retire_t
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
-    input  lul_retire_t   retire_i,
+    input  logic          refresh_i,
+    input  retire_t       retire_i,
     output logic          retire_ready_o,
     input  logic          loss_i,
     input  logic          config_error_i,
@@ -20,18 +22,38 @@ module lul_output
 );
 
   localparam int unsigned Depth = Cfg.output_depth;
+  localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned WordWidth = $bits(lul_decision_t);
   localparam int unsigned PadWidth = DataBits - WordWidth;
 
   typedef logic [CodeBits-1:0] code_t;
+  typedef logic [PtrWidth-1:0] index_t;
 
+  // Pointers carry a wrap bit above the index, so full and empty need no
+  // count.
+  typedef logic [PtrWidth:0] ptr_t;
+
+  // voted control state
+  typedef struct packed {
+    logic loss;
+    ptr_t read_ptr;
+    ptr_t write_ptr;
+  } control_t;
+
+  if (Depth != (1 << PtrWidth)) begin : g_depth_check
+    $error("lul_output: Cfg.output_depth must be a power of two");
+  end
+
+  control_t                     control_q;
+  control_t                     control_d;
+  logic                         control_load;
   logic                         push;
   logic                         pop;
   logic                         full;
   logic                         empty;
-  logic                         loss_q;
   lul_decision_t                word;
   code_t                        push_code;
+  code_t                        storage_q     [Depth];
   code_t                        head_code;
   logic          [DataBits-1:0] head_data;
   logic                         head_single;
@@ -42,27 +64,65 @@ module lul_output
   assign pop  = decision_valid_o && decision_ready_i;
 
   // ==========================================================================
-  // Sticky loss flag
+  // Pointers and sticky loss flag
   // ==========================================================================
 
-  // A loss pulse in the cycle a word is taken belongs to the next word.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loss_q <= 1'b0;
-    end else if (push || loss_i) begin
-      loss_q <= loss_i;
-    end
+  // The loss pulses arrive late in the cycle, so they are registered first
+  // and every source is delayed alike. A pulse that arrives with a word
+  // then belongs to the next word, and one of the cycle before still joins
+  // this word.
+  logic loss_pending;
+  logic loss_word;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0)
+  ) u_loss (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (1'b1),
+      .refresh_i(refresh_i),
+      .d_i      (loss_i),
+      .q_o      (loss_pending)
+  );
+
+  assign loss_word = control_q.loss || loss_pending;
+
+  always_comb begin
+    control_d           = control_q;
+    control_d.loss      = !push && loss_word;
+    control_d.read_ptr  = control_q.read_ptr + ptr_t'(pop);
+    control_d.write_ptr = control_q.write_ptr + ptr_t'(push);
   end
+
+  assign control_load = push || pop || loss_pending;
+
+  lul_tmr_reg #(
+      .T         (control_t),
+      .ResetValue(control_t'('0))
+  ) u_control (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (control_load),
+      .refresh_i(refresh_i),
+      .d_i      (control_d),
+      .q_o      (control_q)
+  );
+
+  assign empty = (control_q.read_ptr == control_q.write_ptr);
+  assign full  = (control_q.read_ptr == (control_q.write_ptr ^ ptr_t'(Depth)));
 
   // ==========================================================================
   // Word format
   // ==========================================================================
 
+  // config_error_i is taken with the word, so it flags every word queued
+  // while the error is raised.
   always_comb begin
     word                     = '0;
     word.bank                = retire_i.bank;
     word.flags.config_error  = config_error_i;
-    word.flags.loss          = loss_q;
+    word.flags.loss          = loss_word;
     word.flags.input_error   = retire_i.input_error;
     word.flags.param_error   = retire_i.param_error;
     word.flags.uncorrectable = retire_i.uncorrectable;
@@ -86,23 +146,11 @@ module lul_output
   // Queue
   // ==========================================================================
 
-  lul_fifo #(
-      .T    (code_t),
-      .Depth(Depth)
-  ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push),
-      .data_i (push_code),
-      .full_o (full),
-      .pop_i  (pop),
-      .data_o (head_code),
-      .empty_o(empty),
-      // The fill level is not needed beyond full and empty.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge clk_i) begin
+    if (push) storage_q[index_t'(control_q.write_ptr)] <= push_code;
+  end
+
+  assign head_code = storage_q[index_t'(control_q.read_ptr)];
 
   assign retire_ready_o   = !full;
   assign decision_valid_o = !empty;

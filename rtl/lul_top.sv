@@ -370,10 +370,12 @@ module lul_top
   logic decision_valid;
 
   lul_output #(
-    .Cfg(Cfg)
+    .Cfg     (Cfg),
+    .retire_t(lul_retire_t)
   ) u_output (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .refresh_i       (refresh),
     .retire_i        (retire),
     .retire_ready_o  (retire_ready),
     .loss_i          (ingest_loss | road_loss | queue_loss),

@@ -610,6 +610,7 @@ module tb_prim;
   // ==========================================================================
 
   lul_retire_t   retire;
+  logic          output_refresh;
   logic          retire_ready;
   logic          loss;
   logic          config_error;
@@ -623,6 +624,7 @@ module tb_prim;
   ) u_output (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .refresh_i       (output_refresh),
       .retire_i        (retire),
       .retire_ready_o  (retire_ready),
       .loss_i          (loss),
@@ -705,6 +707,7 @@ module tb_prim;
         retire = ($urandom_range(99) < 60) ? random_retire() : '0;
       end
       loss = ($urandom_range(99) < 8);
+      output_refresh = (cycle % 64 == 63);
       if ($urandom_range(99) < 3) config_error = ~config_error;
       decision_ready = ($urandom_range(99) < ready_percent);
 
@@ -809,6 +812,53 @@ module tb_prim;
     decision_ready = 1'b0;
   endtask
 
+  logic [2:0][6:0] output_copies;  // loss and two 3-bit pointers
+
+  // Every copy of the voted queue state is upset in turn, each time with all
+  // bits flipped, one cycle after the last load. The vote masks the copy and
+  // the refresh strobe repairs it.
+  task automatic test_output_upset();
+    lul_retire_t        r;
+    logic        [40:0] clean;
+
+    loss = 1'b0;
+    decision_ready = 1'b0;
+    r = random_retire();
+    retire = r;
+    @(negedge clk);
+    retire = '0;
+    r = random_retire();
+    retire = r;
+    @(negedge clk);
+    retire = '0;
+    clean = decision;
+
+    for (int copy = 0; copy < 3; copy++) begin
+      @(negedge clk);
+      output_copies = u_output.u_control.copy_q;
+      output_copies[copy] = ~output_copies[copy];
+      force u_output.u_control.copy_q = output_copies;
+      #1 release u_output.u_control.copy_q;
+      @(negedge clk);
+      check(decision_valid && retire_ready && decision == clean, $sformatf(
+            "output upset: copy %0d changes the port, word %h, expected %h", copy, decision, clean
+            ));
+      output_refresh = 1'b1;
+      @(negedge clk);
+      output_refresh = 1'b0;
+      output_copies = u_output.u_control.copy_q;
+      check(output_copies[0] == output_copies[1] && output_copies[1] == output_copies[2], $sformatf(
+            "output upset: copy %0d not repaired by the refresh", copy));
+    end
+
+    decision_ready = 1'b1;
+    @(negedge clk);
+    check(decision_valid && decision != clean, "output upset: second word lost");
+    @(negedge clk);
+    check(!decision_valid, "output upset: queue did not drain");
+    decision_ready = 1'b0;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -842,6 +892,7 @@ module tb_prim;
     ram_read         = 1'b0;
     ram_read_addr    = '0;
     retire           = '0;
+    output_refresh   = 1'b0;
     loss             = 1'b0;
     config_error     = 1'b0;
     decision_ready   = 1'b0;
@@ -861,6 +912,7 @@ module tb_prim;
     test_ram();
     test_output();
     test_output_errors();
+    test_output_upset();
 
     $display("tb_prim: %0d passed, %0d failed", passed, failed);
     $finish;
