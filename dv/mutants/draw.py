@@ -55,8 +55,9 @@ def candidates(path):
 
 
 def strip_nonblocking(text):
-    # a nonblocking assignment is not a comparison
-    return re.sub(r"(\w|\])\s*<=", r"\1 :=", text)
+    # a nonblocking assignment is not a comparison, and the text keeps its
+    # length so that a position found in it holds in the line
+    return re.sub(r"(\w|\])(\s*)<=", r"\1\2:=", text)
 
 
 def mutate(text, start):
