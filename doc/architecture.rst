@@ -89,10 +89,10 @@ orbit length in use, started                           13     one voted register
 The crossing of the newest buffered hit, which the order check reads, is a plain
 register.
 
-Acceptance compares distances modulo the orbit length. A distance is one
-subtraction and a conditional addition of the orbit length, so no divider is
-needed. The span, the distance from N to the counter, is kept in its own register
-that follows both moves.
+Acceptance orders crossings by their distance from N modulo the orbit length. A
+crossing c ranks as the pair {c < N, c}, so the window checks compare crossings
+directly and need neither a subtraction nor a divider. The span, the distance
+from N to the counter, is kept in its own register that follows both moves.
 
 The closed pointer falls behind while the road builder cannot take an event. Once
 the span reaches ORBIT - 8 and N does not close normally, N is closed without an
