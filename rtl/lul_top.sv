@@ -117,7 +117,8 @@ module lul_top
   logic               ingest_loss;
 
   lul_ingest #(
-    .Cfg(Cfg)
+    .Cfg    (Cfg),
+    .event_t(lul_event_t)
   ) u_ingest (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -396,10 +397,12 @@ module lul_top
   logic decision_valid;
 
   lul_output #(
-    .Cfg(Cfg)
+    .Cfg     (Cfg),
+    .retire_t(lul_retire_t)
   ) u_output (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .refresh_i       (refresh),
     .retire_i        (retire),
     .retire_ready_o  (retire_ready),
     .loss_i          (ingest_loss | road_loss | queue_loss),
