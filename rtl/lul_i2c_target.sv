@@ -7,20 +7,19 @@ module lul_i2c_target
 #(
     // verilator lint_off UNUSEDPARAM
     // Every unit takes the build configuration, this one needs none of it.
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg       = LulCfgBarrel,
     // verilator lint_on UNUSEDPARAM
+    parameter type      reg_req_t = lul_reg_req_t,
+    parameter type      reg_rsp_t = lul_reg_rsp_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               scl_i,
-    input  logic               sda_i,
-    output logic               sda_oe_o,
-    input  logic         [2:0] address_sel_i,
-    output lul_reg_req_t       reg_req_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // A read is never refused, so the error bit matters for writes only.
-    input  lul_reg_rsp_t       reg_rsp_i
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       scl_i,
+    input  logic       sda_i,
+    output logic       sda_oe_o,
+    input  logic [2:0] address_sel_i,
+    output reg_req_t   reg_req_o,
+    input  reg_rsp_t   reg_rsp_i
 );
 
   localparam int unsigned FilterCycles = 4;
@@ -164,7 +163,7 @@ module lul_i2c_target
   logic         [ 7:0] pointer_high_q;
   logic         [ 7:0] transmit_q;
   logic                wait_q;
-  lul_reg_req_t        reg_req_q;
+  reg_req_t            reg_req_q;
 
   logic                byte_done;
   logic                address_match;
@@ -357,6 +356,22 @@ module lul_i2c_target
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_cond && stop_cond))
   else $error("lul_i2c_target: START and STOP together");
+
+  // one request per byte, each answered before the target drives SDA
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_q.valid |=> !reg_req_q.valid)
+  else $error("lul_i2c_target: request longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_q.valid |-> ##[1:HoldCycles - 1]
+                   reg_rsp_i.valid)
+  else $error("lul_i2c_target: register file answered too late for the SDA hold");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_i.valid |-> wait_q)
+  else $error("lul_i2c_target: response without a request");
+
+  // requests only inside an addressed transfer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_q.valid |->
+                   $past(state_q != StateIdle && state_q != StateAddress))
+  else $error("lul_i2c_target: request outside an addressed transfer");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

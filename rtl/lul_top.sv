@@ -69,7 +69,11 @@ module lul_top
   logic            sda_drive;
   logic            alarm;
 
-  lul_i2c_target u_i2c_target (
+  lul_i2c_target #(
+    .Cfg      (Cfg),
+    .reg_req_t(lul_reg_req_t),
+    .reg_rsp_t(lul_reg_rsp_t)
+  ) u_i2c_target (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .scl_i        (scl_i),

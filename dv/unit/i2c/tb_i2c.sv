@@ -111,7 +111,11 @@ module tb_i2c;
   logic                             scrub_double;
   lul_fetch_rsp_t  [Cfg.copies-1:0] fetch_rsp;
 
-  lul_i2c_target u_target (
+  lul_i2c_target #(
+      .Cfg      (Cfg),
+      .reg_req_t(lul_reg_req_t),
+      .reg_rsp_t(lul_reg_rsp_t)
+  ) u_target (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .scl_i        (scl_target),
