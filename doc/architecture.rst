@@ -147,15 +147,31 @@ datapath.
 -------------------
 
 Each bank has 58 words of 72 bits in flops, read as a row of 7 words per cycle,
-with 7 decoders for each datapath copy. The host, the CRC check and later the
-scrubber share one word multiplexer and decoder of their own. A parameter word
-loads only when its own write enable is high. Its hold path is a multiplexer and
-never a clock gate of its own, because an upset gate latch would otherwise clock a
-foreign valid codeword into the word.
+with 7 decoders for each datapath copy. The host and the CRC check share one word
+multiplexer and decoder, and the host wins. The scrubber has a multiplexer,
+decoder and encoder of its own, so it never takes a cycle from a fetch, the host
+or the check. A parameter word loads only when its own write enable is high. Its
+hold path is a multiplexer and never a clock gate of its own, because an upset
+gate latch would otherwise clock a foreign valid codeword into the word. Each bank
+has one coarse clock gate, which opens for any write to the bank.
 
 A passing CRC check switches the bank pointer at once. The checked bank can then
 never be written before its first use, because the host window always addresses
-the other bank and refuses writes to it while a road still holds it.
+the other bank and refuses writes to it while a road still holds it. The bank
+pointer, the valid flag and the check state (running flag, issue flag and word
+counter) are held in ``lul_tmr_reg``. The CRC, its expected value and the check's
+double-error flag are plain flops, because an upset there can only fail a check.
+
+The scrubber reads one word every SCRUB cycles and registers the word's
+corrected code. It writes the code back in the next cycle. The banks have one
+write port, so a write-back waits for a cycle in which the host writes no other
+word, and the next read waits with it. A host write to the same word in the read
+cycle or in the write-back cycle drops the write-back, because the host merged its
+byte into data that its own decoder had corrected. The read and write addresses,
+the pending flag and the timer are held in ``lul_tmr_reg``. The corrected word is
+held as a code word, so an upset of that register writes back a single-bit error
+that the next pass corrects, never a different valid word. SCRUB_CORRECTED
+counts at the read, also when the write-back is dropped.
 
 4. Reset, clocks and protection
 ===============================
@@ -172,3 +188,47 @@ parameter words and output queue entries, parity on event hits, candidate
 headers, records and road entries, TMR on the sequencer slots, the committed
 state, the crossing counter and the bank pointer, and the full compare of every
 step.
+
+5. Slow control
+===============
+
+5.1 I2C target
+--------------
+
+SCL and SDA pass ``lul_sync`` and a filter that takes a level after four equal
+samples. START and STOP are confirmed only after SDA has been stable for 24
+cycles with SCL high, so an SDA change that overtakes a slow falling SCL edge is
+not taken as a condition. A byte engine shifts on the filtered rising edge and
+moves to the ACK bit on the falling edge after the eighth bit. Every data byte
+becomes one request to the register file, with the pointer incremented at the
+request. SDA changes 8 cycles after the filtered falling edge and only once the
+register file has answered, which it does within four cycles, so the answer never
+adds a wait. The target keeps no state across a reset, and a byte reaches the
+register file only when all eight bits are in.
+
+5.2 Register file
+-----------------
+
+The register file answers one byte request at a time, in the next cycle, or four
+cycles after the request for the parameter window, which goes through the
+parameter store's port.
+Status pulses from the units are registered before the counters, because the
+ingest event vectors arrive late in the cycle. CONTROL.CLEAR is delayed by the
+same stage, so a clear still meets the increments of its own cycle. Each of the
+56 counters has its own saturating adder. The high byte of a counter is latched
+with the counter's number when the low byte is read.
+
+CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed every 64
+cycles. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
+even-parity bit each. A write stores the parity of its own field only, so a
+failing field keeps the error until it is written again. The configuration error
+is registered from the OR of the failing fields and the road builder's
+``road_error`` level, and its rise is registered once more, so that CLEAR meets it
+like any other increment. The level goes to the output stage, which sets
+config_error in every word queued while it is high.
+
+The staged low bytes of ORBIT and CRC and the staged road bytes are plain
+registers without parity. An upset there is committed with the next write of the
+last byte and then carries a good parity. A road entry is written whole with its
+parity bit and held until the road builder takes it between scans.
+

@@ -361,12 +361,14 @@ error there sets uncorrectable.
 
 The target address is 0b1010 followed by ``i2c_address_sel_i`` (0x50 to 0x57).
 The target works in standard and fast mode and never stretches the clock. SCL and
-SDA are sampled at 80 MHz and a level is taken after it has been stable for four
-cycles. A change of SDA while SCL is high counts as START or STOP only after SDA
-has then been stable for 24 cycles (300 ns), which rejects SDA edges that arrive
-just before a slow falling SCL edge. The target drives SDA 8 cycles after it sees
-SCL fall. The bus timing the target needs is given in clock cycles in the
-following table. Fast mode (0.6 us and 1.3 us) meets it with margin.
+SDA pass a two-flop synchronizer and are sampled at 80 MHz, and a level is taken
+after it has been stable for four cycles. A change of SDA while SCL is high counts
+as START or STOP only after SDA has then been stable for 24 cycles (300 ns) with
+SCL still high. This rejects SDA edges that arrive up to 23 cycles before the
+target sees a slow falling SCL edge. The target drives SDA 8 cycles after it sees
+SCL fall, which is at most 16 cycles after SCL falls at the pin, for an ACK and
+for a data bit alike. The bus timing the target needs is given in clock cycles
+in the following table. Fast mode (0.6 us and 1.3 us) meets it with margin.
 
 ==========================================  ==========  ==========
 Figure                                      Minimum     At 80 MHz
@@ -390,13 +392,23 @@ The target answers NACK to another address, and to a data byte whose write is
 refused, and the pointer still increments. A START or STOP in a byte abandons that
 byte.
 
+The pointer bytes are always acknowledged, and the pointer takes its new value
+with the low byte. A transfer that ends after the high byte leaves the pointer
+as it was. The pointer increments once for every data byte written or sent and
+wraps from 0xFFFF to 0x0000. A byte is read from the register map when its first
+bit is due, so after a read that the controller ended with NACK the pointer
+addresses the byte after the last one sent. A read byte cut by START or STOP has
+moved the pointer too, and a written byte cut that way has not. After an address NACK the target ignores the
+bus until the next START. The pointer is 0x0000 after reset.
+
 8.2 Registers
 -------------
 
 Registers are bytes at 16-bit addresses. A write to a read-only or unmapped
 address is refused, and so is a write of a value outside the range given in the
-table. Reads of unmapped addresses return zero. The map is given in
-the following table, with reset values in brackets.
+table. Reads of unmapped addresses return zero. Bits outside the fields of a
+register are ignored on write and read as zero. The map is given in the
+following table, with reset values in brackets.
 
 ==================  ================  ======  ==================================================================
 Address             Name              Access  Contents
@@ -404,7 +416,8 @@ Address             Name              Access  Contents
 0x0000              ID                RO      0x4C
 0x0001              VERSION           RO      0x01
 0x0002              BUILD             RO      datapath copies
-0x0004              CONTROL           RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0)
+0x0003              unmapped          --
+0x0004              CONTROL           RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0), refused whole if it sets ENABLE while BANK.VALID is 0
 0x0005              STATUS            W1C     sticky bits, see below [0]
 0x0006              BANK              RO      [0] ACTIVE, [1] VALID, [2] CHECK, [3] HELD
 0x0007              ALARM_MASK        RW      a 1 masks the STATUS bit of the same position [0x00]
@@ -417,6 +430,7 @@ Address             Name              Access  Contents
 0x000E              CRC_LO            RW      expected CRC [7:0], staged [0x00]
 0x000F              CRC_HI            RW      expected CRC [15:8], commits the CRC [0x00]
 0x0010              SCRUB             RW      scrub interval in cycles, 0 stops the scrubber [16]
+0x0011 to 0x00FF    unmapped          --
 0x0100 + 2l         DROP_L            RO      hits of layer l dropped or discarded, l = 0..31
 0x0140              LATE              RO      hits dropped as late
 0x0142              ORDER             RO      hits dropped as out of order
@@ -439,20 +453,40 @@ Address             Name              Access  Contents
 0x0164              CORRECTED_FIRST   RO      voted steps or heads that outvoted A1 or P1
 0x0166              CORRECTED_SECOND  RO      voted steps or heads that outvoted B1 or P2
 0x0168              DOUBLE_FAULT      RO      third passes that could not be voted
-0x016A              SCRUB_CORRECTED   RO      parameter words corrected by the scrubber
+0x016A              SCRUB_CORRECTED   RO      parameter words read by the scrubber with a single-bit error
 0x016C              SCRUB_DOUBLE      RO      double-bit errors found by the scrubber
 0x016E              CONFIG_PARITY     RO      rises of the configuration error
+0x0170 to 0x03FF    unmapped          --
 0x0400 + 4r + b     ROAD_r            RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
+0x0500 to 0x07FF    unmapped          --
 0x0800 + a          PARAM             RW      byte a of the shadow bank, a = 0..463
+0x09D0 to 0xFFFF    unmapped          --
 ==================  ================  ======  ==================================================================
 
 Multi-byte fields are staged and take effect whole when their last byte is
-written. Reads of a staged field return the committed value.
+written. Reads of a staged field return the committed value. A staged byte keeps
+the last value written to it, from reset the reset value of the field, and is not
+cleared by a commit. A write of the last byte alone therefore commits the field
+with the staged bytes, and a refused last byte commits nothing. The staged bytes
+b = 0 to 2 of the road table are shared by all roads, so the write of b = 3 of
+road r commits road r from the last bytes written at b = 0, 1 and 2 of any road.
+A road commit is refused while the previous committed entry has not yet been
+taken by the road builder, which takes it between scans. ROAD_r reads the entry
+the road builder holds.
+
+A write to CONTROL with RELOAD set starts a reload. A reload that cannot start is
+not refused on the bus and is reported in STATUS.RELOAD_FAILED. WINDOW and ORBIT_HI are refused while ENABLE is
+1, whatever the value. Reads and writes of PARAM address the shadow bank, and
+writes to it are refused as section 6.2 gives.
 
 Counters have 16 bits, with the low byte at the even address. They saturate at
 0xFFFF. Reading the low byte latches the high byte, which the next read of the odd
-address returns. CONTROL.CLEAR zeroes every counter, and a clear in the same cycle
-as an increment leaves zero.
+address returns. A read of an odd address of another counter, or without a latched
+high byte, returns the current high byte. CONTROL.CLEAR zeroes every counter, and
+a clear in the same cycle as an increment leaves zero. DROP_L counts every hit of
+layer l that LATE, ORDER, OVERFLOW, DISCARD, FLUSH or FIFO_ECC counts, so their sum
+over the layers equals the sum of those six counters. A counter can grow by up to
+32 in one cycle. Writes to counters are refused.
 
 The STATUS bits are set by the events of the following table and cleared by
 writing a one.
@@ -470,7 +504,10 @@ Bit    Name                Set by
 7      HIT_DROPPED         any hit dropped or discarded
 =====  ==================  ==========================================================
 
-``alarm_o`` is the OR of STATUS bits whose ALARM_MASK bit is zero.
+A bit that is set in the cycle in which a one is written to it stays set. Because
+CONFIG_ERROR is set by the rise of the error, it can be cleared while the error is
+still raised, and it is set again only by the next rise. ``alarm_o`` is the OR of
+STATUS bits whose ALARM_MASK bit is zero.
 
 9. Reset
 ========
