@@ -388,12 +388,16 @@ module lul_param_store
   // per-word gate is avoided because a spurious edge from its upset latch
   // would load a foreign codeword that is valid, which SECDED cannot detect.
   // A spurious edge of the bank gate only reloads each word's own value.
+  //
+  // The gates also open while the reset is asserted. A simulation that starts
+  // with the reset already low sees no reset edge, and the scrubber would then
+  // read the banks' initial contents as errors. The silicon needs no edge.
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic bank_clk;
 
     lul_clock_gate u_bank_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (|write_enable[b]),
+      .enable_i     ((|write_enable[b]) | ~rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (bank_clk)
     );
