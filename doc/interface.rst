@@ -454,7 +454,7 @@ Address             Name              Access  Contents
 0x0166              CORRECTED_SECOND  RO      voted steps or heads that outvoted B1 or P2
 0x0168              DOUBLE_FAULT      RO      third passes that could not be voted
 0x016A              SCRUB_CORRECTED   RO      parameter words read by the scrubber with a single-bit error
-0x016C              SCRUB_DOUBLE      RO      double-bit errors found by the scrubber
+0x016C              SCRUB_DOUBLE      RO      double-bit errors found by the scrubber, counted on every pass over the word
 0x016E              CONFIG_PARITY     RO      rises of the configuration error
 0x0170 to 0x03FF    unmapped          --
 0x0400 + 4r + b     ROAD_r            RW      b = 0 base, 1 slope, 2 half-width [3:0], 3 enable [0]; staged, the write of b = 3 commits [0]
