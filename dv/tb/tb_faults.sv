@@ -262,10 +262,9 @@ module tb_faults
   function automatic void flip(int ch, int index);
     int                target = vif.fault_target[ch];
     int                copy = vif.fault_copy[ch];
-    lul_fault_target_e name = lul_fault_target_e'(target);
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
-    $display("NOTE    [hook cycle %0d] upset %s copy %0d entry %0d bits %0d %0d", cycle,
-             name.name(), copy, index, vif.fault_bit[ch], vif.fault_bit2[ch]);
+    $display("NOTE    [hook cycle %0d] upset of target %0d copy %0d entry %0d bits %0d %0d", cycle,
+             target, copy, index, vif.fault_bit[ch], vif.fault_bit2[ch]);
     done[ch] = 1'b1;
     vif.fault_count[ch]++;
   endfunction
