@@ -27,10 +27,12 @@ DR-01    Hits judged against the previous hit of their layer. A road     high   
 DR-02    A hit written in the cycle its crossing closed stayed at the    high      Such a hit is late. Every close pops and counts heads that are   ``dr02_closing_hit``, ``unit-ingest``
          FIFO head, blocked its layer and joined an event an orbit                 closed or lie after the counter. An assertion checks that no
          later.                                                                    head holds a closed crossing.
-DR-03    Record parity was checked only at the sequencer, after an       high      SECDED on FIFO entries, corrected at the head. Parity on         ``unit-ingest`` (FIFO errors), ``unit-road``
-         upset crossing field had blocked a layer.                                 event hits and queue records, checked where each is read.        (event parity); directed upsets not built
-DR-04    An aborted road never freed its queue entry, so 16 aborts       high      An entry is freed once when its road retires, scored or          ``dr04_param_double``
-         filled the queue for good.                                                aborted. An assertion checks occupancy against accepted minus
+DR-03    Record parity was checked only at the sequencer, after an       high      SECDED on FIFO entries, corrected at the head. Parity on         ``dr03_buffers``, ``upset_fifo_entry``,
+         upset crossing field had blocked a layer.                                 event hits and queue records, checked where each is read.        ``upset_fifo_head``, ``upset_event``,
+                                                                                                                                                    ``upset_queue``, ``unit-ingest``,
+                                                                                                                                                    ``unit-road``
+DR-04    An aborted road never freed its queue entry, so 16 aborts       high      An entry is freed once when its road retires, scored or          ``dr04_param_double``, ``double_fault_step``,
+         filled the queue for good.                                                aborted. An assertion checks occupancy against accepted minus    ``double_fault_head``, ``upset_queue``
                                                                                    retired.
 DR-05    Out-of-order retirement with a circular queue let a new         medium    A pool with a busy bit per entry and an ordered list of waiting  ``dr05_mixed_lengths``, ``unit-road``
          candidate overwrite a running road's records.                             entries. An assertion forbids writing a busy entry.
@@ -66,15 +68,14 @@ SR-1     Synthesis merges the three flops of a TMR register and the      high   
          duplicated decoders, so one upset reaches every copy while                own modules, which keeps the datapath copies apart.              flops merged across copies; the routed
          every sign-off check passes.                                                                                                               netlist is not checked yet
          every sign-off check passes.
-SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  ``unit-engine`` (stuck lane in one copy of the
-         results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.                            behavioural datapath); no top-level stuck-lane
-                                                                                                                                                    test yet
+SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  ``stuck_lane`` (product register of copy 0
+         results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.                            held for 40 roads), ``unit-engine``
 SR-3     One upset in the reset synchronizer resets and disables the     high      Three release chains and a majority gate.                        ``reset_sync_upset``
          whole block without a flag.
 SR-4     The host could overwrite a bank after its CRC check and         high      The bank pointer switches when the check passes. Writes go to    ``bank_overwrite_after_check``,
          before its first road, which then ran on unchecked weights.               the other bank and are refused while a road holds it.            ``unit-param``
-SR-5     An upset gate latch of a parameter word clocks in a foreign     medium    One coarse gate per bank and a hold multiplexer on every word,   not run yet (latches in the upset campaign,
-         valid codeword that both copies accept.                                   so an extra edge reloads each word's own value.                  which is not built)
+SR-5     An upset gate latch of a parameter word clocks in a foreign     medium    One coarse gate per bank and a hold multiplexer on every word,   ``gate_latch_upset`` (directed flips of each
+         valid codeword that both copies accept.                                   so an extra edge reloads each word's own value.                  gate latch); not in an upset campaign yet
 SR-6     A bunch reset away from the wrap leaves the aligner thousands   high      Flush the FIFOs, count the flushed hits and restart the closed   ``bunch_reset_out_of_phase``, ``unit-ingest``
          of crossings behind, with overflows and late roads.                       pointer at ORBIT - 1.
 =======  ==============================================================  ========  ===============================================================  ==============================================
