@@ -1392,7 +1392,9 @@ package lul_tb_control_tests_pkg;
       env.ready_percent = 100;
       alarm_cycle(StCandOverflow, "CAND_OVERFLOW");
 
-      // PARAM_DOUBLE: a double error read by roads
+      // PARAM_DOUBLE: a double error read by roads. The scrubber is stopped
+      // because it would find the word again and set the bit after its clear.
+      env.write_reg(RegScrub, 8'h00);
       env.param_error_mode = 1'b1;
       env.inject(env.active_bank, 2, (72'h1 << 9) | (72'h1 << 50));
       send_road(10, 32, 3, 0, at);
@@ -1401,6 +1403,7 @@ package lul_tb_control_tests_pkg;
       env.param_error_mode = 1'b0;
       env.install_params(weights);
       env.load_params(weights, 116, 0, refused);
+      env.write_reg(RegScrub, 8'(ResetScrub));
       env.write_reg(RegStatus, 8'hFF);
 
       // two bits at once
