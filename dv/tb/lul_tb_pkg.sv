@@ -190,6 +190,9 @@ package lul_tb_pkg;
     int                     sda_offset;
     bit                     glitch_every_bit;
 
+    // the target's bit must be on SDA 16 cycles after SCL fell
+    bit                     check_drive_delay;
+
     function new(virtual lul_tb_if vif, bit [6:0] address);
       this.vif     = vif;
       this.address = address;
@@ -301,14 +304,19 @@ package lul_tb_pkg;
       int unsigned total = rest + high_cycles + data_delay;
       bit          scl_level;
       bit          sda_level;
+      logic        early_level;
       int          t;
 
       sampled = 1'b1;
       for (t = 0; t < int'(total) && !abort; t++) begin
         if (t == int'(rest)) rise_cycle = lul_log::now;
+        if (read && check_drive_delay && data_delay <= 16 && t == 17 - int'(data_delay))
+          early_level = vif.sda;
         if (t == int'(rest + high_cycles / 2)) begin
           sampled      = vif.sda === 1'b1;
           sample_cycle = lul_log::now;
+          if (read && check_drive_delay && data_delay <= 16 && early_level !== vif.sda)
+            lul_log::error("I2C: target bit not on SDA 16 cycles after SCL fell");
           if (read && $isunknown(vif.sda)) lul_log::error("I2C: SDA unknown while read");
           if (!read && value && vif.sda !== 1'b1)
             lul_log::error("I2C: SDA held low by the target during a controller bit");
