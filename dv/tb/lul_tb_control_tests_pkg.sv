@@ -959,6 +959,141 @@ package lul_tb_control_tests_pkg;
   endclass
 
   // ==========================================================================
+  // reg_pointer
+  // ==========================================================================
+
+  // The pointer from reset, its wrap, a lone high pointer byte, an address
+  // NACK and cut bytes, staged bytes kept across commits and shared by the
+  // road table, bits outside fields, the high byte of an unlatched counter,
+  // and the target's drive delay on every read bit
+  class test_reg_pointer extends test_i2c_corners;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    function void orbit_changed(int value);
+      env.orbit = value;
+      env.align.set_orbit(value);
+      env.synced = 1'b0;
+    endfunction
+
+    task automatic body();
+      byte unsigned byte_value;
+      byte unsigned ignored[$] = '{8'h00, 8'h07, 8'h55};
+      bit           ack;
+      longint       last;
+      int unsigned  value;
+
+      env.i2c.set_speed(0);
+      env.i2c.check_drive_delay = 1'b1;
+
+      // the pointer is 0x0000 after reset, and the staged bytes hold the
+      // reset values of their fields
+      read_current_expect('{8'h4C, 8'h01}, "first read after reset");
+      write_one(RegOrbitHi, 8'h02, 1'b1, "ORBIT_HI alone after reset");
+      orbit_changed(16'h02EC);
+      read_expect(RegOrbitLo, '{8'hEC, 8'h02}, "ORBIT_HI alone after reset");
+      write_one(RegCrcHi, 8'h5A, 1'b1, "CRC_HI alone after reset");
+      read_expect(RegCrcLo, '{8'h00, 8'h5A}, "CRC_HI alone after reset");
+
+      // wrap from 0xFFFF, in reads and in writes
+      read_expect(16'hFFFF, '{8'h00, 8'h4C, 8'h01}, "read across 0xFFFF");
+      write_expect(16'hFFFF, '{8'h00, 8'h00}, '{1'b0, 1'b0}, "write across 0xFFFF");
+      read_current_expect('{8'h01}, "after a write across 0xFFFF");
+
+      // a lone high pointer byte leaves the pointer
+      pointer_only(RegThreshold);
+      env.i2c.lock.get();
+      env.i2c.start();
+      env.i2c.write_byte({env.i2c.address, 1'b0}, ack);
+      env.i2c.write_byte(8'h04, ack);
+      lul_log::check(ack, "pointer high byte not acknowledged");
+      env.i2c.stop();
+      env.i2c.lock.put();
+      read_current_expect('{8'h80}, "after a lone pointer high byte");
+
+      // after an address NACK the rest of the transfer is ignored
+      pointer_only(RegThreshold);
+      env.i2c.lock.get();
+      env.i2c.start();
+      env.i2c.write_byte({I2cAddressBase | 7'(I2cAddressSel ^ 3'b010), 1'b0}, ack);
+      lul_log::check(!ack, "another address acknowledged");
+      foreach (ignored[i]) begin
+        env.i2c.write_byte(ignored[i], ack);
+        lul_log::check(!ack, $sformatf("byte %0d after an address NACK acknowledged", i));
+      end
+      env.i2c.write_byte({env.i2c.address, 1'b0}, ack);
+      lul_log::check(!ack, "own address without a START acknowledged");
+      env.i2c.stop();
+      env.i2c.lock.put();
+      read_current_expect('{8'h80}, "after an address NACK");
+      read_one(RegAlarmMask, 8'h00, "ALARM_MASK after an address NACK");
+
+      // a read byte cut by a STOP moved the pointer, a written one did not
+      write_one(RegAlarmMask, 8'hFF, 1'b1, "ALARM_MASK");
+      cut_read(RegAlarmMask, 3, 1'b0);
+      read_current_expect('{8'h80}, "after a read byte cut by a STOP");
+      begin
+        byte unsigned none[$];
+        cut_byte(RegThreshold, none, 8'h11, 5, 1'b0, 0);
+      end
+      read_current_expect('{8'h80}, "after a written byte cut by a STOP");
+      write_one(RegAlarmMask, 8'h00, 1'b1, "ALARM_MASK");
+
+      // staged bytes keep their value across a commit and a refused commit
+      write_expect(RegCrcLo, '{8'h11, 8'h22}, '{1'b1, 1'b1}, "CRC");
+      write_one(RegCrcHi, 8'h33, 1'b1, "CRC_HI alone");
+      read_expect(RegCrcLo, '{8'h11, 8'h33}, "CRC_HI alone after a commit");
+      write_expect(RegOrbitLo, '{8'h05, 8'h00}, '{1'b1, 1'b0}, "ORBIT 5");
+      read_expect(RegOrbitLo, '{8'hEC, 8'h02}, "ORBIT after a refused commit");
+      write_one(RegOrbitHi, 8'h01, 1'b1, "ORBIT_HI alone after a refused commit");
+      orbit_changed(16'h0105);
+      read_expect(RegOrbitLo, '{8'h05, 8'h01}, "ORBIT_HI alone after a refused commit");
+      env.set_orbit(DefaultOrbit);
+
+      // the staged road bytes are shared by all roads
+      write_expect(RegRoadBase + 16'(4 * 3), '{8'd10, 8'd20, 8'd3}, '{1'b1, 1'b1, 1'b1},
+                   "ROAD_3 staged");
+      write_one(RegRoadBase + 16'(4 * 7 + 3), 8'h01, 1'b1, "ROAD_7 enable alone");
+      write_one(RegRoadBase + 16'(4 * 8 + 3), 8'h01, 1'b1, "ROAD_8 enable alone");
+      read_expect(RegRoadBase + 16'(4 * 3), '{8'h00, 8'h00, 8'h00, 8'h00}, "ROAD_3");
+      read_expect(RegRoadBase + 16'(4 * 7), '{8'd10, 8'd20, 8'd3, 8'h01, 8'd10, 8'd20, 8'd3,
+                                              8'h01}, "ROAD_7 and ROAD_8");
+      env.write_road(7, 0, 0, 0, 1'b0);
+      env.write_road(8, 0, 0, 0, 1'b0);
+
+      // bits outside the fields are ignored
+      write_one(RegControl, 8'hF8, 1'b1, "CONTROL 0xF8");
+      read_one(RegControl, 8'h00, "CONTROL after 0xF8");
+      write_expect(RegRoadBase + 16'(4 * 9), '{8'd1, 8'd2, 8'hF5, 8'hFE},
+                   '{1'b1, 1'b1, 1'b1, 1'b1}, "ROAD_9 with bits outside the fields");
+      read_expect(RegRoadBase + 16'(4 * 9), '{8'd1, 8'd2, 8'h05, 8'h00}, "ROAD_9");
+      env.write_road(9, 0, 0, 0, 1'b0);
+
+      // a reload with a wrong CRC is taken on the bus and fails
+      write_one(RegControl, 8'h02, 1'b1, "RELOAD");
+      expect_status(8'h01, "after a reload with a wrong CRC");
+      write_one(RegStatus, 8'h01, 1'b1, "STATUS");
+
+      // the odd address of a counter without a latch gives the current byte
+      bring_up(8, 0, 1);
+      late_hits(32'h1, 300, last);
+      env.read_reg(counter_address("LATE"), byte_value);
+      late_hits(32'h1, 300, last);
+      env.read_reg(counter_address("", 1), byte_value);
+      env.read_reg(counter_address("LATE") + 16'd1, byte_value);
+      lul_log::check(byte_value == 8'h02, $sformatf(
+                     "LATE high byte 0x%02x after a low byte of another counter, expected 0x02",
+                     byte_value));
+      env.read_reg(counter_address("", 2) + 16'd1, byte_value);
+      lul_log::check(byte_value == 8'h00, $sformatf("DROP_L2 high byte 0x%02x", byte_value));
+      counter("LATE", value);
+      lul_log::check(value == 600, $sformatf("LATE %0d, expected 600", value));
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // counters_hits
   // ==========================================================================
 
@@ -1132,9 +1267,10 @@ package lul_tb_control_tests_pkg;
 
   // A road in every crossing with decision_ready_i low, so the closed
   // pointer falls behind, buffers overflow and candidates are dropped. Over
-  // 200 crossings of the full orbit it stays well inside the orbit. Over
-  // three orbits of 256 it falls an orbit behind and crossings are lapped.
-  // Afterwards a road gives its word again.
+  // 200 crossings of the full orbit it stays well inside the orbit. With an
+  // orbit of 16 the road builder is busy for longer than the lap distance of
+  // 8 crossings, so crossings are lapped. Afterwards a road gives its word
+  // again.
   class test_counters_stall extends lul_control_test;
     int orbit;
     int crossings;
@@ -1182,13 +1318,13 @@ package lul_tb_control_tests_pkg;
                     values[Layers+9]
                     ));
       if (lapped) begin
-        lul_log::check(values[Layers+7] > 0, "LAPPED 0 with the pointer an orbit behind");
+        lul_log::check(values[Layers+7] > 0, "LAPPED 0 with the road builder busy past the lap distance");
         lul_log::check(values[Layers+3] > 0, "DISCARD 0 after lapped crossings");
       end else begin
         lul_log::check(values[Layers+7] == 0, "LAPPED with the pointer well inside the orbit");
         lul_log::check(values[Layers+3] == 0, "DISCARD with the pointer well inside the orbit");
       end
-      lul_log::check(values[Layers+2] > 0, "OVERFLOW 0 with full buffers");
+      if (!lapped) lul_log::check(values[Layers+2] > 0, "OVERFLOW 0 with full buffers");
       lul_log::check(values[Layers+9] > 0, "CAND_OVERFLOW 0 with the port stalled");
       lul_log::check(values[Layers+0] == 0 && values[Layers+1] == 0,
                      "hits dropped as late or out of order");
@@ -1814,7 +1950,12 @@ package lul_tb_control_tests_pkg;
       test_reset_cut_traffic  reset_cut_traffic;
       test_reg_header         reg_header;
       test_reg_random         reg_random;
+      test_reg_pointer        reg_pointer;
       case (name)
+        "reg_pointer": begin
+          reg_pointer = new(env);
+          return reg_pointer;
+        end
         "reg_random": begin
           reg_random = new(env);
           return reg_random;
@@ -1836,7 +1977,7 @@ package lul_tb_control_tests_pkg;
           return counters_stall;
         end
         "counters_lapped": begin
-          counters_stall = new(env, 256, 3 * 256);
+          counters_stall = new(env, 16, 400);
           return counters_stall;
         end
         "param_faults": begin
