@@ -406,14 +406,15 @@ package lul_tb_campaign_pkg;
       end
 
       counts[outcome]++;
-      $display(
-          {
-            "UPSET %0d site %0d bit %0d cycle %0d outcome %s words %0d correct %0d flagged %0d ",
-            "silent %0d flips %0d missing %0d extra %0d extra_flagged %0d probe %s reset %0d"
-          },
-          id, site, bit_index, at, outcome_name(outcome), tally.words, tally.correct,
-          tally.flagged, tally.silent, tally.decision_flips, tally.missing, tally.extra,
-          tally.extra_flagged, probe_text, reset);
+      $display("%s", $sformatf(
+               {
+                 "UPSET %0d site %0d bit %0d cycle %0d outcome %s words %0d correct %0d ",
+                 "flagged %0d silent %0d flips %0d missing %0d extra %0d extra_flagged %0d ",
+                 "probe %s reset %0d"
+               },
+               id, site, bit_index, at, outcome_name(outcome), tally.words, tally.correct,
+               tally.flagged, tally.silent, tally.decision_flips, tally.missing, tally.extra,
+               tally.extra_flagged, probe_text, reset));
       foreach (tally.details[i]) $display("UPSET_WORD %0d %s", id, tally.details[i]);
       $display("UPSET_END %0d", id);
 
