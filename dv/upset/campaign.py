@@ -159,13 +159,13 @@ def report(build, results, words, messages, sites, summary):
     table = collections.defaultdict(collections.Counter)
     for result in results.values():
         table[sites[result["site"]][0]][result["outcome"]] += 1
-    lines.append(f"{'unit':<24}" + "".join(f"{name:>9}" for name in OUTCOMES) + f"{'all':>9}")
+    lines.append(f"{'unit':<26}" + "".join(f"{name:>9}" for name in OUTCOMES) + f"{'all':>9}")
     totals = collections.Counter()
     for unit in sorted(table):
         totals.update(table[unit])
-        lines.append(f"{unit:<24}" + "".join(f"{table[unit][name]:>9}" for name in OUTCOMES) +
+        lines.append(f"{unit:<26}" + "".join(f"{table[unit][name]:>9}" for name in OUTCOMES) +
                      f"{sum(table[unit].values()):>9}")
-    lines.append(f"{'all':<24}" + "".join(f"{totals[name]:>9}" for name in OUTCOMES) +
+    lines.append(f"{'all':<26}" + "".join(f"{totals[name]:>9}" for name in OUTCOMES) +
                  f"{sum(totals.values()):>9}")
     lines.append("")
 

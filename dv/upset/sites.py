@@ -295,15 +295,15 @@ def summary(sites, excluded, sram, flop_bits, folder):
         per_unit[site.unit] += site.width
         if site.kind == "latch":
             latches += site.width
-    lines = ["unit                 bits drawn   bits excluded"]
+    lines = [f"{'unit':<26} bits drawn   bits excluded"]
     for unit in sorted(set(per_unit) | set(excluded)):
-        lines.append(f"{unit:<20} {per_unit[unit]:>10}   {excluded[unit]:>13}")
-    lines.append(f"{'total':<20} {sum(per_unit.values()):>10}   {sum(excluded.values()):>13}")
+        lines.append(f"{unit:<26} {per_unit[unit]:>10}   {excluded[unit]:>13}")
+    lines.append(f"{'total':<26} {sum(per_unit.values()):>10}   {sum(excluded.values()):>13}")
     lines.append("")
-    lines.append(f"variables drawn            {len(sites)}")
-    lines.append(f"clock-gate latch bits      {latches}")
-    lines.append(f"flop bits in the RTL       {flop_bits - sram}  (without the record RAM)")
-    lines.append(f"record RAM bits, not drawn {sram}")
+    lines.append(f"variables drawn              {len(sites)}")
+    lines.append(f"clock-gate latch bits drawn  {latches}")
+    lines.append(f"flop bits in the RTL         {flop_bits - sram}  (without the record RAM)")
+    lines.append(f"record RAM bits, not drawn   {sram}")
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
     return text
