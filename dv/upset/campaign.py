@@ -152,9 +152,33 @@ def earlier_upsets(results):
     return earlier
 
 
+def suspects(results, messages):
+    """Earlier upsets since the last reset whose windows raised a design message.
+
+    The block is probed only after a bad window, so damage that an upset
+    leaves behind without a bad word is charged to a later upset.
+    """
+    found = {}
+    by_chunk = collections.defaultdict(list)
+    for upset in sorted(results):
+        by_chunk[results[upset]["chunk"]].append(upset)
+    for upsets in by_chunk.values():
+        noisy = []
+        for upset in upsets:
+            result = results[upset]
+            if result["outcome"] != "correct" and noisy:
+                found[upset] = list(noisy)
+            if messages.get(upset):
+                noisy.append(upset)
+            if result.get("reset") == "1":
+                noisy = []
+    return found
+
+
 def report(build, results, words, messages, sites, summary):
     lines = [f"{'=' * 78}", f"{build} build", f"{'=' * 78}", "", summary.rstrip(), ""]
     earlier = earlier_upsets(results)
+    suspected = suspects(results, messages)
 
     table = collections.defaultdict(collections.Counter)
     for result in results.values():
@@ -186,6 +210,8 @@ def report(build, results, words, messages, sites, summary):
     lines.append(f"silent or unflagged extra words      {100 * unflagged:.2f} %")
     lines.append(f"silent with a flipped decision bit  {decision_flips}")
     lines.append(f"resets after a bad window           {resets}")
+    lines.append(f"bad upsets after a silent design message since the last reset  "
+                 f"{len(suspected)}")
     lines.append("")
 
     lines.append("Upsets that did not end correct")
@@ -202,6 +228,10 @@ def report(build, results, words, messages, sites, summary):
             first = results[earlier[upset]]
             lines.append(f"        the same variable took upset {earlier[upset]} (bit {first['bit']}) "
                          "earlier, with no reset between")
+        for other in suspected.get(upset, [])[-3:]:
+            path = sites[results[other]["site"]][2]
+            lines.append(f"        earlier upset {other} ({path}[{results[other]['bit']}]) raised "
+                         f"a design message and left no bad word, with no reset since")
         for text in words.get(upset, [])[:6]:
             lines.append(f"        {text}")
         if len(words.get(upset, [])) > 6:
