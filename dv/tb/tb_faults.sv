@@ -24,7 +24,7 @@
 `define LUL_EVENT       `LUL_DUT.u_road_builder.event_q
 `define LUL_HEADER      `LUL_DUT.u_candidate_queue.header_q
 `define LUL_RECORDS     `LUL_DUT.u_candidate_queue.u_records.g_flops.memory_q
-`define LUL_OUT_QUEUE   `LUL_DUT.u_output.u_queue
+`define LUL_OUT_QUEUE   `LUL_DUT.u_output
 `define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].entry_q
 `define LUL_CONFIG      `LUL_DUT.u_regfile.guarded_q
 `define LUL_REFRESH     `LUL_DUT.refresh_count_q
@@ -91,8 +91,8 @@ module tb_faults
           vector_t'(`LUL_SLOT1.u_control.copy_q[copy]);
       FtCounter:   return vector_t'(`LUL_COUNTER[copy]);
       FtBusy:      return vector_t'(`LUL_BUSY[copy]);
-      FtFifoEntry: return vector_t'(`LUL_LAYER.u_fifo.storage_q[index]);
-      FtFifoHead:  return vector_t'(`LUL_LAYER.head_q);
+      FtFifoEntry: return vector_t'(`LUL_LAYER.storage_q[index]);
+      FtFifoHead:  return vector_t'(`LUL_LAYER.head_code_q);
       FtEventHit:  return vector_t'(`LUL_EVENT[index]);
       FtHeader:    return vector_t'(`LUL_HEADER[index]);
       FtRecord:    return vector_t'(`LUL_RECORDS[index]);
@@ -152,8 +152,8 @@ module tb_faults
       else `LUL_SLOT1.u_control.copy_q[copy] = value[$bits(`LUL_SLOT1.u_control.copy_q[0])-1:0];
       FtCounter:   `LUL_COUNTER[copy] = value[$bits(`LUL_COUNTER[0])-1:0];
       FtBusy:      `LUL_BUSY[copy] = value[$bits(`LUL_BUSY[0])-1:0];
-      FtFifoEntry: `LUL_LAYER.u_fifo.storage_q[index] = value[HitCodeBits-1:0];
-      FtFifoHead:  `LUL_LAYER.head_q = value[$bits(lul_hit_t)-1:0];
+      FtFifoEntry: `LUL_LAYER.storage_q[index] = value[HitCodeBits-1:0];
+      FtFifoHead:  `LUL_LAYER.head_code_q = value[HitCodeBits-1:0];
       FtEventHit:  `LUL_EVENT[index] = value[$bits(lul_event_t)-1:0];
       FtHeader:    `LUL_HEADER[index] = value[$bits(lul_header_t)-1:0];
       FtRecord:    `LUL_RECORDS[index] = value[$bits(lul_record_word_t)-1:0];
@@ -229,15 +229,16 @@ module tb_faults
     case (target)
       FtFifoEntry:
       for (int e = 0; e < 8; e++)
-        if (`LUL_LAYER.u_fifo.storage_q[e][31:0] == value[31:0]) return e;
+        if (`LUL_LAYER.storage_q[e][31:0] == value[31:0]) return e;
       FtEventHit:
       for (int b = 0; b < 2; b++)
         if (`LUL_EVENT[b].crossing == value[CrossingWidth-1:0] && `LUL_EVENT[b].mask != '0) return b;
       FtHeader: return header_entry(value);
       FtRecord: return record_word(ch);
       FtOutQueue:
-      if (int'(`LUL_OUT_QUEUE.count_q) > vif.fault_index[ch])
-        return (int'(`LUL_OUT_QUEUE.read_ptr_q) + vif.fault_index[ch]) % 4;
+      if ((int'(`LUL_OUT_QUEUE.control_q.write_ptr) - int'(`LUL_OUT_QUEUE.control_q.read_ptr) + 8) % 8
+          > vif.fault_index[ch])
+        return (int'(`LUL_OUT_QUEUE.control_q.read_ptr) + vif.fault_index[ch]) % 4;
       default: return vif.fault_index[ch];
     endcase
     return -1;
