@@ -33,8 +33,14 @@ module lul_activation
   localparam int unsigned HiddenRoundWidth = ActWidth + 1;  // o * clip(c) stays within +-512
   localparam int unsigned ScoreShift = SigFrac - ScoreWidth;
   localparam int unsigned CellDigits = CellWidth / 2;
-  localparam int unsigned CellRows = CellDigits + 1 + SigWidth + 1;  // f * c, i * g, half
-  localparam int unsigned HiddenRows = SigWidth + 1;  // o * clip(c), half
+  localparam int unsigned GateDigits = SigWidth / 2 + 1;  // a gate as a signed 18-bit word
+  localparam int unsigned CellRows = CellDigits + GateDigits + 3;  // f * c, i * g, their signs, constant
+  localparam int unsigned HiddenRows = GateDigits + 2;  // o * clip(c), its signs, constant
+
+  // Width of one digit row: the multiplicand doubled, and a sign.
+  localparam int unsigned ForgetRowWidth = SigWidth + 2;
+  localparam int unsigned InputRowWidth = TanhWidth + 1;
+  localparam int unsigned HiddenRowWidth = CellWidth + 1;
 
   typedef logic [SigWidth-1:0] sigmoid_t;
   typedef logic signed [SigWidth:0] sigmoid_signed_t;
@@ -54,8 +60,6 @@ module lul_activation
     logic two;
   } digit_t;
 
-  localparam sum_t TanhOne = sum_t'(1) <<< TanhFrac;
-  localparam sigmoid_t SigmoidOne = sigmoid_t'(1) << SigFrac;
   localparam cell_acc_t CellHalf = cell_acc_t'(1) <<< (CellShift - 1);
   localparam cell_round_t CellMax = cell_round_t'((1 << (CellWidth - 1)) - 1);
   localparam cell_round_t CellMin = -cell_round_t'(1 << (CellWidth - 1));
@@ -64,23 +68,34 @@ module lul_activation
   localparam sigmoid_t ScoreHalf = sigmoid_t'(1) << (ScoreShift - 1);
   localparam logic [ScoreWidth:0] ScoreMax = {1'b0, {ScoreWidth{1'b1}}};
 
-  // Between the clip points z + 1/2 differs from z in bits 15 and 16 only.
-  function automatic sigmoid_t hard_sigmoid(sigmoid_t z, logic low, logic high);
-    if (low) return '0;
-    if (high) return SigmoidOne;
-    return {z[SigWidth-1:SigFrac-1] + 2'd1, z[SigFrac-2:0]};
+  // Each digit row is added with its sign bit inverted and without sign extension, which is
+  // exact once -2^(width-1) of every row is added to the constant row.
+  function automatic cell_acc_t cell_constant();
+    cell_acc_t constant = CellHalf;
+    for (int unsigned j = 0; j < CellDigits; j++) begin
+      constant -= cell_acc_t'(1) <<< (ForgetRowWidth - 1 + 2 * j + ForgetShift);
+    end
+    for (int unsigned j = 0; j < GateDigits; j++) begin
+      constant -= cell_acc_t'(1) <<< (InputRowWidth - 1 + 2 * j);
+    end
+    return constant;
   endfunction
+
+  function automatic hidden_acc_t hidden_constant();
+    hidden_acc_t constant = HiddenHalf;
+    for (int unsigned j = 0; j < GateDigits; j++) begin
+      constant -= hidden_acc_t'(1) <<< (HiddenRowWidth - 1 + 2 * j);
+    end
+    return constant;
+  endfunction
+
+  localparam cell_acc_t CellConstant = cell_constant();
+  localparam hidden_acc_t HiddenConstant = hidden_constant();
 
   function automatic digit_t booth_digit(logic [2:0] bits);
     booth_digit.negative = bits[2];
     booth_digit.one      = bits[1] ^ bits[0];
     booth_digit.two      = (bits == 3'b100) || (bits == 3'b011);
-  endfunction
-
-  function automatic tanh_t hard_tanh(tanh_t z, logic low, logic high);
-    if (low) return tanh_t'(-TanhOne);
-    if (high) return tanh_t'(TanhOne);
-    return z;
   endfunction
 
   // ==========================================================================
@@ -96,8 +111,7 @@ module lul_activation
   always_comb begin
     cell_previous = c_committed_i[sums_next_i.tag.slot][sums_next_i.tag.unit];
     for (int unsigned j = 0; j < CellDigits; j++) begin
-      cell_digits_d[j] = booth_digit({cell_previous[2*j+1], cell_previous[2*j],
-                                      (j == 0) ? 1'b0 : cell_previous[2*j-1]});
+      cell_digits_d[j] = booth_digit({cell_previous, 1'b0}[2*j+:3]);
     end
   end
 
@@ -109,53 +123,67 @@ module lul_activation
   // A stage: gates and cell update
   // ==========================================================================
 
-  logic            [     Gates-1:0][SumWidth-1:0] gate_sum;
-  sigmoid_t                                       input_gate;
-  sigmoid_t                                       forget_gate;
-  tanh_t                                          candidate;
-  sigmoid_t                                       output_gate;
-  cell_acc_t                                      cell_acc;
-  cell_round_t                                    cell_round;
-  cell_t                                          cell_d;
-  cell_t                                          cell_clipped_d;
-  sigmoid_t                                       score_acc;
-  logic            [  ScoreWidth:0]               score_round;
-  logic            [ScoreWidth-1:0]               score_d;
-  logic                                           decision_d;
+  sigmoid_t                   input_gate;
+  sigmoid_t                   forget_gate;
+  tanh_t                      candidate;
+  sigmoid_t                   output_gate;
+  digit_t    [GateDigits-1:0] input_digits;
+  digit_t    [GateDigits-1:0] output_digits_d;
+  cell_acc_t                  cell_acc;
+  cell_round_t                cell_round;
+  cell_t                      cell_d;
+  cell_t                      cell_clipped_d;
+  sigmoid_t                   score_acc;
+  logic      [  ScoreWidth:0] score_round;
+  logic      [ScoreWidth-1:0] score_d;
+  logic                       decision_d;
 
-  // A head result must leave h and c at zero, so f, g and o are forced to zero ahead of the products.
+  // The MAC array leaves f, g and o at zero on a head, so the head leaves h and c at zero.
   always_comb begin
-    gate_sum    = sums_i.sum;
-    input_gate  = hard_sigmoid(gate_sum[0][SigWidth-1:0], sums_i.low[0], sums_i.high[0]);
-    forget_gate = hard_sigmoid(gate_sum[1][SigWidth-1:0], sums_i.low[1] || sums_i.tag.head,
-                               sums_i.high[1]);
-    candidate   = sums_i.tag.head ? '0
-                                  : hard_tanh(gate_sum[2][TanhWidth-1:0], sums_i.low[2], sums_i.high[2]);
-    output_gate = hard_sigmoid(gate_sum[3][SigWidth-1:0], sums_i.low[3] || sums_i.tag.head,
-                               sums_i.high[3]);
+    input_gate   = sums_i.gate[0];
+    forget_gate  = sums_i.gate[1];
+    candidate    = tanh_t'(sums_i.gate[2]);
+    output_gate  = sums_i.gate[3];
+    input_digits = sums_i.input_digits;
+    for (int unsigned j = 0; j < GateDigits; j++) begin
+      output_digits_d[j] = booth_digit({1'b0, output_gate, 1'b0}[2*j+:3]);
+    end
   end
 
-  // f * c takes a row per digit of c, i * g a row per bit of i. All rows and the rounding
+  // Both products take a row per radix-4 digit, of c and of i. All rows and the rounding
   // constant meet in one carry-save tree ahead of a single prefix adder. Rounding adds half and
   // clears the result LSB when the dropped bits come out zero, which gives half to even without
   // a second carry chain.
   logic      [CellRows-1:0][CellAccWidth-1:0] cell_rows;
-  cell_acc_t                                  cell_negate;
+  cell_acc_t                                  forget_negate;
+  cell_acc_t                                  input_negate;
+  logic      [ ForgetRowWidth-1:0]            forget_row;
+  logic      [  InputRowWidth-1:0]            input_row;
 
   always_comb begin
-    cell_negate = '0;
+    forget_negate = '0;
     for (int unsigned j = 0; j < CellDigits; j++) begin
-      cell_rows[j] = ((cell_acc_t'(forget_gate) & {CellAccWidth{cell_digits_q[j].one}})
-                   | ((cell_acc_t'(forget_gate) <<< 1) & {CellAccWidth{cell_digits_q[j].two}}))
-                   ^ {CellAccWidth{cell_digits_q[j].negative}};
-      cell_rows[j] = cell_rows[j] << (2 * j + ForgetShift);
-      cell_negate[2*j+ForgetShift] = cell_digits_q[j].negative;
+      forget_row = ((ForgetRowWidth'(forget_gate) & {ForgetRowWidth{cell_digits_q[j].one}})
+                 | ((ForgetRowWidth'(forget_gate) << 1) & {ForgetRowWidth{cell_digits_q[j].two}}))
+                 ^ {ForgetRowWidth{cell_digits_q[j].negative}};
+      forget_row[ForgetRowWidth-1] = !forget_row[ForgetRowWidth-1];
+      cell_rows[j] = cell_acc_t'(forget_row) << (2 * j + ForgetShift);
+      forget_negate[2*j+ForgetShift] = cell_digits_q[j].negative;
     end
-    cell_rows[CellDigits] = cell_negate;
-    for (int unsigned k = 0; k < SigWidth; k++) begin
-      cell_rows[CellDigits+1+k] = (cell_acc_t'(candidate) <<< k) & {CellAccWidth{input_gate[k]}};
+
+    input_negate = '0;
+    for (int unsigned j = 0; j < GateDigits; j++) begin
+      input_row = ((InputRowWidth'(candidate) & {InputRowWidth{input_digits[j].one}})
+                | ((InputRowWidth'(candidate) << 1) & {InputRowWidth{input_digits[j].two}}))
+                ^ {InputRowWidth{input_digits[j].negative}};
+      input_row[InputRowWidth-1] = !input_row[InputRowWidth-1];
+      cell_rows[CellDigits+j] = cell_acc_t'(input_row) << (2 * j);
+      input_negate[2*j] = input_digits[j].negative;
     end
-    cell_rows[CellRows-1] = CellHalf;
+
+    cell_rows[CellRows-3] = forget_negate;
+    cell_rows[CellRows-2] = input_negate;
+    cell_rows[CellRows-1] = CellConstant;
   end
 
   lul_row_sum #(
@@ -199,7 +227,7 @@ module lul_activation
   logic                                     result_valid_q;
   lul_tag_t                                 result_tag_q;
   logic                                     result_param_error_q;
-  sigmoid_t                                 output_gate_q;
+  digit_t                  [GateDigits-1:0] output_digits_q;
   cell_t                                    cell_q;
   cell_t                                    cell_clipped_q;
   logic                    [ScoreWidth-1:0] score_q;
@@ -214,7 +242,7 @@ module lul_activation
     if (sums_i.valid) begin
       result_tag_q         <= sums_i.tag;
       result_param_error_q <= sums_i.param_error;
-      output_gate_q        <= output_gate;
+      output_digits_q      <= output_digits_d;
       cell_q               <= cell_d;
       cell_clipped_q       <= cell_clipped_d;
       score_q              <= score_d;
@@ -229,16 +257,26 @@ module lul_activation
   // ==========================================================================
 
   logic          [HiddenRows-1:0][HiddenAccWidth-1:0] hidden_rows;
+  hidden_acc_t                                        hidden_negate;
+  logic          [HiddenRowWidth-1:0]                 hidden_row;
   hidden_acc_t                                        hidden_acc;
   hidden_round_t                                      hidden_round;
   hidden_t                                            hidden;
 
-  // a row per bit of o
+  // a row per radix-4 digit of o
   always_comb begin
-    for (int unsigned k = 0; k < SigWidth; k++) begin
-      hidden_rows[k] = (hidden_acc_t'(cell_clipped_q) <<< k) & {HiddenAccWidth{output_gate_q[k]}};
+    hidden_negate = '0;
+    for (int unsigned j = 0; j < GateDigits; j++) begin
+      hidden_row = ((HiddenRowWidth'(cell_clipped_q) & {HiddenRowWidth{output_digits_q[j].one}})
+                 | ((HiddenRowWidth'(cell_clipped_q) << 1)
+                    & {HiddenRowWidth{output_digits_q[j].two}}))
+                 ^ {HiddenRowWidth{output_digits_q[j].negative}};
+      hidden_row[HiddenRowWidth-1] = !hidden_row[HiddenRowWidth-1];
+      hidden_rows[j] = hidden_acc_t'(hidden_row) << (2 * j);
+      hidden_negate[2*j] = output_digits_q[j].negative;
     end
-    hidden_rows[HiddenRows-1] = HiddenHalf;
+    hidden_rows[HiddenRows-2] = hidden_negate;
+    hidden_rows[HiddenRows-1] = HiddenConstant;
   end
 
   lul_row_sum #(

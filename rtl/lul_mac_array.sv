@@ -41,8 +41,12 @@ module lul_mac_array
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
+  typedef logic [SigWidth-1:0] gate_t;
+
   localparam sum_t SigmoidEdge = sum_t'(1) <<< (SigFrac - 1);  // z of 2, hardsigmoid at 1
   localparam sum_t TanhEdge = sum_t'(1) <<< TanhFrac;
+  localparam gate_t SigmoidOne = gate_t'(1) << SigFrac;
+  localparam int unsigned InputDigits = SigWidth / 2 + 1;
 
   // product held by a lane, constant arguments only
   function automatic int unsigned lane_product(int unsigned lane, int unsigned rotation);
@@ -56,6 +60,24 @@ module lul_mac_array
 
   function automatic weight_t row_byte(int unsigned index);
     return fetch_i.data[WeightWidth*index+:WeightWidth];
+  endfunction
+
+  // Between the clip points z + 1/2 differs from z in bits 15 and 16 only.
+  function automatic gate_t hard_sigmoid(sum_t z);
+    if (z < -SigmoidEdge) return '0;
+    if (z > SigmoidEdge) return SigmoidOne;
+    return {z[SigWidth-1:SigFrac-1] + 2'd1, z[SigFrac-2:0]};
+  endfunction
+
+  function automatic gate_t hard_tanh(sum_t z);
+    if (z < -TanhEdge) return gate_t'(-TanhEdge);
+    if (z > TanhEdge) return gate_t'(TanhEdge);
+    return z[SigWidth-1:0];
+  endfunction
+
+  // radix-4 digit {negative, one, two} of three multiplier bits
+  function automatic logic [2:0] booth_digit(logic [2:0] bits);
+    return {bits[2], bits[1] ^ bits[0], (bits == 3'b100) || (bits == 3'b011)};
   endfunction
 
   // ==========================================================================
@@ -170,22 +192,29 @@ module lul_mac_array
   // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
   // so the step's first multiply cycle reads it from there and the lane register takes it then.
   // This keeps the forwarding multiplexers out of the activation stage.
-  logic        late_hidden;
+  logic        late_hidden_q;
   activation_t late_hidden_value;
   activation_t multiply_activation[Inputs];
 
-  assign late_hidden = mul_valid_q && mul_tag_q.step_first && (mul_tag_q.h_src == HSrcLatest);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) late_hidden_q <= 1'b0;
+    else if (issue_i.valid || mul_valid_q) begin
+      late_hidden_q <= issue_i.valid && issue_i.tag.step_first
+                       && (issue_i.tag.h_src == HSrcLatest);
+    end
+  end
+
   assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
 
   // Activations stay for the whole step, only its first cycle loads them.
   always_ff @(posedge clk_i) begin
     if (issue_i.valid && issue_i.tag.step_first) input_activation_q <= input_activation;
-    else if (late_hidden) input_activation_q[Inputs-1] <= late_hidden_value;
+    else if (late_hidden_q) input_activation_q[Inputs-1] <= late_hidden_value;
   end
 
   always_comb begin
     multiply_activation = input_activation_q;
-    if (late_hidden) multiply_activation[Inputs-1] = late_hidden_value;
+    if (late_hidden_q) multiply_activation[Inputs-1] = late_hidden_value;
   end
 
   // rotate activations onto lanes
@@ -213,10 +242,11 @@ module lul_mac_array
   logic                               sum_param_error_q;
   product_t                           product_q         [Lanes];
   weight_t                            sum_bias_q        [Gates];
-  sum_t                               group_sum         [Gates];
+  logic     [Gates-1:0][SumWidth-1:0] group_sum;
   logic     [Gates-1:0][SumWidth-1:0] gate_sum_d;
-  logic     [Gates-1:0]               clip_low_d;
-  logic     [Gates-1:0]               clip_high_d;
+  gate_t    [Gates-1:0]               gate_d;
+  logic     [InputDigits-1:0][2:0]    input_digits_d;
+  logic     [SigWidth+1:0]            input_word;  // i as a signed word, a zero below
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sum_valid_q <= 1'b0;
@@ -234,13 +264,21 @@ module lul_mac_array
 
   // Each tree sums a fixed lane group and the gate order is restored after it, so a rotated
   // pass moves every gate onto another tree and a stuck tree shows up as a mismatch.
-  always_comb begin
-    for (int unsigned m = 0; m < Gates; m++) begin
-      group_sum[m] = sum_t'(sum_bias_q[m]) <<< BiasShift;
-      for (int unsigned k = 0; k < Inputs; k++) begin
-        group_sum[m] += sum_t'(product_q[Gates*k+m]);
-      end
+  for (genvar m = 0; m < Gates; m++) begin : g_tree
+    logic [Inputs:0][SumWidth-1:0] tree_rows;
+
+    always_comb begin
+      for (int unsigned k = 0; k < Inputs; k++) tree_rows[k] = sum_t'(product_q[Gates*k+m]);
+      tree_rows[Inputs] = sum_t'(sum_bias_q[m]) <<< BiasShift;
     end
+
+    lul_row_sum #(
+        .Width(SumWidth),
+        .Rows (Inputs + 1)
+    ) u_sum (
+        .rows_i(tree_rows),
+        .sum_o (group_sum[m])
+    );
   end
 
   // gate g comes from tree (g - r) mod 4
@@ -253,12 +291,16 @@ module lul_mac_array
     end
   end
 
-  // The clip points are compared here, where there is time, so the activation starts its
-  // products from registers.
+  // The gates are clipped here, where there is time, and i is recoded into multiplier digits,
+  // so the cell update starts its products from registers. A head keeps gate 0 alone.
   always_comb begin
     for (int unsigned g = 0; g < Gates; g++) begin
-      clip_low_d[g]  = $signed(gate_sum_d[g]) < ((g == TanhGate) ? -TanhEdge : -SigmoidEdge);
-      clip_high_d[g] = $signed(gate_sum_d[g]) > ((g == TanhGate) ? TanhEdge : SigmoidEdge);
+      gate_d[g] = (g == TanhGate) ? hard_tanh(gate_sum_d[g]) : hard_sigmoid(gate_sum_d[g]);
+      if (sum_tag_q.head && g != 0) gate_d[g] = '0;
+    end
+    input_word = {1'b0, gate_d[0], 1'b0};
+    for (int unsigned j = 0; j < InputDigits; j++) begin
+      input_digits_d[j] = booth_digit(input_word[2*j+:3]);
     end
   end
 
@@ -272,9 +314,8 @@ module lul_mac_array
   logic out_valid_q;
   lul_tag_t out_tag_q;
   logic out_param_error_q;
-  logic [Gates-1:0][SumWidth-1:0] gate_sum_q;
-  logic [Gates-1:0] clip_low_q;
-  logic [Gates-1:0] clip_high_q;
+  gate_t [Gates-1:0] gate_q;
+  logic [InputDigits-1:0][2:0] input_digits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) out_valid_q <= 1'b0;
@@ -285,19 +326,17 @@ module lul_mac_array
     if (sum_valid_q) begin
       out_tag_q         <= sum_tag_q;
       out_param_error_q <= sum_param_error_q;
-      gate_sum_q        <= gate_sum_d;
-      clip_low_q        <= clip_low_d;
-      clip_high_q       <= clip_high_d;
+      gate_q            <= gate_d;
+      input_digits_q    <= input_digits_d;
     end
   end
 
   always_comb begin
-    sums_o.valid       = out_valid_q;
-    sums_o.tag         = out_tag_q;
-    sums_o.param_error = out_param_error_q;
-    sums_o.sum         = gate_sum_q;
-    sums_o.low         = clip_low_q;
-    sums_o.high        = clip_high_q;
+    sums_o.valid        = out_valid_q;
+    sums_o.tag          = out_tag_q;
+    sums_o.param_error  = out_param_error_q;
+    sums_o.gate         = gate_q;
+    sums_o.input_digits = input_digits_q;
   end
 
   // ==========================================================================

@@ -282,14 +282,13 @@ package lul_pkg;
     logic                   error;      // a double-bit error in a word of the row
   } lul_fetch_rsp_t;
 
-  // gate sums of one issue cycle, 14 fraction bits, and where they lie against the clip points
+  // gates of one issue cycle after the hardsigmoid and hardtanh clips
   typedef struct packed {
     logic                                valid;
     lul_tag_t                            tag;
     logic                                param_error;
-    logic [Gates-1:0][SumWidth-1:0]      sum;
-    logic [Gates-1:0]                    low;   // below -2 (i, f, o) or -1 (g)
-    logic [Gates-1:0]                    high;  // above 2 (i, f, o) or 1 (g)
+    logic [Gates-1:0][SigWidth-1:0]      gate;          // i, f, o unsigned, g signed 14 fraction bits
+    logic [SigWidth/2:0][2:0]            input_digits;  // i as radix-4 digits {negative, one, two}
   } lul_sums_t;
 
   // hidden-output stage of one copy

@@ -72,27 +72,35 @@ module lul_row_sum #(
   // Prefix adder
   // ==========================================================================
 
+  localparam int unsigned PrefixLevels = $clog2(Width);
+
   logic [Width-1:0] augend;
   logic [Width-1:0] addend;
   logic [Width-1:0] propagate;
-  logic [Width-1:0] carry_generate;
-  logic [Width-1:0] carry_propagate;
 
-  assign augend = tree[Levels][0];
-  assign addend = (Rows > 1) ? tree[Levels][1] : '0;
+  // Kogge-Stone, so the carry into every bit is ready after log2(Width) levels. The levels are
+  // kept because synthesis otherwise folds the tree back into a carry chain wherever its
+  // estimate of the layout shows time to spare.
+  (* keep *) logic [Width-1:0] carry_generate [PrefixLevels+1]  /* verilator split_var */;
+  (* keep *) logic [Width-1:0] carry_propagate[PrefixLevels+1]  /* verilator split_var */;
 
-  // Kogge-Stone, so the carry into every bit is ready after log2(Width) levels.
-  always_comb begin
-    propagate       = augend ^ addend;
-    carry_generate  = augend & addend;
-    carry_propagate = propagate;
-    for (int unsigned distance = 1; distance < Width; distance = 2 * distance) begin
-      for (int unsigned i = Width - 1; i >= distance; i--) begin
-        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-distance]);
-        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-distance];
-      end
-    end
-    sum_o = propagate ^ {carry_generate[Width-2:0], 1'b0};
+  assign augend             = tree[Levels][0];
+  assign addend             = (Rows > 1) ? tree[Levels][1] : '0;
+  assign propagate          = augend ^ addend;
+  assign carry_generate[0]  = augend & addend;
+  assign carry_propagate[0] = propagate;
+
+  for (genvar level = 0; level < PrefixLevels; level++) begin : g_prefix
+    localparam int unsigned Distance = 1 << level;
+
+    assign carry_generate[level+1][Distance-1:0]  = carry_generate[level][Distance-1:0];
+    assign carry_propagate[level+1][Distance-1:0] = carry_propagate[level][Distance-1:0];
+    assign carry_generate[level+1][Width-1:Distance] = carry_generate[level][Width-1:Distance]
+        | (carry_propagate[level][Width-1:Distance] & carry_generate[level][Width-1-Distance:0]);
+    assign carry_propagate[level+1][Width-1:Distance] = carry_propagate[level][Width-1:Distance]
+        & carry_propagate[level][Width-1-Distance:0];
   end
+
+  assign sum_o = propagate ^ {carry_generate[PrefixLevels][Width-2:0], 1'b0};
 
 endmodule

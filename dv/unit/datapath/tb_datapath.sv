@@ -36,11 +36,13 @@ module tb_datapath;
   } plan_t;
 
   // an expected output and the cycle it is due in
+  // The gate sums z stay with the expected gates, for the cell update that follows.
   typedef struct packed {
-    int        due;
-    int        group;
-    int        index;
-    lul_sums_t sums;
+    int                             due;
+    int                             group;
+    int                             index;
+    logic [Gates-1:0][SumWidth-1:0] z;
+    lul_sums_t                      sums;
   } sums_expect_t;
 
   typedef struct packed {
@@ -236,6 +238,18 @@ module tb_datapath;
     return (rounded > 255) ? 255 : rounded;
   endfunction
 
+  // value of radix-4 digits {negative, one, two}, with the LSB digit first
+  function automatic longint digit_value(input logic [SigWidth/2:0][2:0] digits);
+    longint value = 0;
+    longint digit;
+    for (int j = SigWidth / 2; j >= 0; j--) begin
+      if (digits[j][1] && digits[j][0]) return -1;
+      digit = digits[j][1] ? 1 : (digits[j][0] ? 2 : 0);
+      value = 4 * value + (digits[j][2] ? -digit : digit);
+    end
+    return value;
+  endfunction
+
   // gate sums from the row in product order, unrotated
   longint activation_model[Inputs];
 
@@ -243,8 +257,7 @@ module tb_datapath;
                                                input logic [RowDataBits-1:0] row, input int due);
     sums_expect_t                           expected;
     logic         [Gates-1:0][SumWidth-1:0] gate_sum;
-    logic         [Gates-1:0]               clip_low;
-    logic         [Gates-1:0]               clip_high;
+    logic         [Gates-1:0][SigWidth-1:0] gate;
     longint                                 z;
 
     for (int g = 0; g < Gates; g++) begin
@@ -259,8 +272,8 @@ module tb_datapath;
         for (int k = 0; k < Inputs; k++) z += row_byte(row, 4 * k + g) * activation_model[k];
       end
       gate_sum[g] = SumWidth'(z);
-      clip_low[g] = (g == 2) ? (z < -16384) : (z < -32768);
-      clip_high[g] = (g == 2) ? (z > 16384) : (z > 32768);
+      gate[g] = (g == 2) ? SigWidth'(clip(z, -16384, 16384)) : SigWidth'(clip(z + 32768, 0, 65536));
+      if (entry.tag.head && g != 0) gate[g] = '0;
     end
 
     expected.due              = due;
@@ -269,9 +282,9 @@ module tb_datapath;
     expected.sums.valid       = 1'b1;
     expected.sums.tag         = entry.tag;
     expected.sums.param_error = entry.fetch_error;
-    expected.sums.sum         = gate_sum;
-    expected.sums.low         = clip_low;
-    expected.sums.high        = clip_high;
+    expected.z                = gate_sum;
+    expected.sums.gate        = gate;
+    expected.sums.input_digits = 'x;
     return expected;
   endfunction
 
@@ -284,7 +297,7 @@ module tb_datapath;
     longint i, f, g, o, cell_state, cell_rounded, hidden, score;
     int tie;
 
-    gate_sum = sums_in.sums.sum;
+    gate_sum = sums_in.z;
     for (int n = 0; n < Gates; n++) z[n] = longint'($signed(gate_sum[n]));
 
     expected.due                = sums_in.due + 1;
@@ -573,7 +586,7 @@ module tb_datapath;
   logic           [           2:0]               issue_history;
   int                                            cycle;
   int                                            idle_run;
-  logic           [     Gates-1:0][SumWidth-1:0] group_sums    [int];
+  logic           [     Gates-1:0][SigWidth-1:0] group_sums    [int];
   logic           [HiddenBits-1:0]               group_results [int];
   lul_issue_t                                    announced;
   plan_t                                         deferred;
@@ -653,18 +666,23 @@ module tb_datapath;
     sums_due = (sums_queue.size() != 0) && (sums_queue[0].due == cycle);
     if (sums_due) begin
       expected_sums = sums_queue.pop_front();
-      check(sums === expected_sums.sums, $sformatf(
+      check(sums.valid === 1'b1 && sums.tag === expected_sums.sums.tag
+            && sums.param_error === expected_sums.sums.param_error
+            && sums.gate === expected_sums.sums.gate, $sformatf(
             "cycle %0d: sums %h, expected %h", cycle, sums, expected_sums.sums));
+      check(digit_value(sums.input_digits) == longint'(expected_sums.sums.gate[0]), $sformatf(
+            "cycle %0d: digits %h do not make i = %0d", cycle, sums.input_digits,
+            expected_sums.sums.gate[0]));
       if (expected_sums.sums.param_error) cover_param_error++;
 
       if (expected_sums.group >= 0) begin
         key = expected_sums.group * 64 + expected_sums.index;
         if (group_sums.exists(key)) begin
           cover_rotation_compare++;
-          check(sums.sum === group_sums[key], $sformatf(
+          check(sums.gate === group_sums[key], $sformatf(
                 "cycle %0d: sums of rotation %0d differ", cycle, sums.tag.rotation));
         end else begin
-          group_sums[key] = sums.sum;
+          group_sums[key] = sums.gate;
         end
       end
 
@@ -783,7 +801,7 @@ module tb_datapath;
       threshold_next = ScoreWidth'($urandom());
       if (sums_queue.size() != 0 && sums_queue[0].due == cycle + 1) begin
         upcoming     = sums_queue[0].sums;
-        upcoming_sum = upcoming.sum;
+        upcoming_sum = sums_queue[0].z;
         choice       = $urandom_range(0, 1);
         if (upcoming.tag.head && choice == 0) begin
           delta          = $urandom_range(0, 2) - 1;
