@@ -99,25 +99,46 @@ lands on another gate after a rotation, and its error can be outvoted.
 An issue bundle walks the stages of the following table. Cycle t is the cycle in
 which the sequencer presents the bundle.
 
-=======  ====================  =============================================================
+=======  ====================  ====================================================================
 Cycle    Stage                 Work
-=======  ====================  =============================================================
+=======  ====================  ====================================================================
 t        fetch                 row read of the bank flops, per-copy SECDED decode, rotation
-t+1      issue                 48 products of 8 x 10 bits
-t+2      multiply              un-rotation, four 12-term sums and the bias
-t+3      accumulate            gates, cell update with the committed c
-t+4      activation            hidden output, written to the result buffer
+t+1      multiply              48 products of 8 x 10 bits
+t+2      accumulate            four 13-row sums, un-rotation, hardsigmoid and hardtanh, digits of i,
+                               the unit's committed c picked and recoded
+t+3      cell                  f x c and i x g in one sum with the rounding constant, c saturated and
+                               clipped for the hidden product, digits of o
+t+4      hidden                o x clip(c), rounded h written to the result buffer
 t+5      compare               full compare of both buffers and commit
-=======  ====================  =============================================================
+=======  ====================  ====================================================================
 
 The lane inputs (x0 to x3 and h0 to h7) load unrotated into 12 registers in the
-first cycle of a step, and the rotation is applied at the multiplier inputs, so
-the forwarding path carries no rotation multiplexer. Unit 7's h is passed
-from the activation stage into the lane registers in the cycle in which it is
-written to the result buffer, so the recurrence loop is four cycles from the issue
-of unit 7 to the issue of unit 0 of the same road's next step. The next step
-issues before its predecessor is compared. A mismatch squashes it by advancing the
-slot's 2-bit generation, and results of an older generation are dropped.
+first cycle of a step, and the rotation is applied at the multiplier inputs. Unit
+7's h reaches the result buffer at the end of t+4, the cycle in which unit 0 of the
+same road's next step issues. That issue loads the other inputs as usual, and in
+the multiply stage of its first cycle unit 7 is read from the result buffer and
+loaded into its lane register for the rest of the step. The recurrence loop
+therefore stays at four cycles from the issue of unit 7 to the issue of unit 0 of
+the next step, and no path runs from the hidden stage into the lane registers. The next step issues
+before its predecessor is compared. A mismatch squashes it by advancing the slot's
+2-bit generation, and results of an older generation are dropped.
+
+The committed c of a unit is picked in the accumulate stage, a cycle ahead of the
+cell update. A commit lands at the end of t+5 and the next step's first
+accumulate stage is at t+6, so the early read always sees the state it needs. A
+road start or an abort can change c between the two stages, but it also advances
+the generation, and the result is dropped.
+
+Each multiplier of the cell and hidden stages adds one row per radix-4 digit of
+c, i or o. The digits are formed a stage ahead from registers, so these stages
+begin with the row selection. A row is added with its sign bit inverted and
+without sign extension, and a constant row holds the correction and the rounding
+half. The rows are summed in a carry-save tree of full adders ahead of one
+Kogge-Stone adder (``lul_row_sum``), which also sums the lane groups of the
+accumulate stage. The prefix levels carry a keep attribute, because synthesis
+otherwise folds them into a carry chain wherever its layout estimate shows time
+to spare. Rounding adds half and clears the result LSB when the dropped bits come
+out zero, which gives half to even without a second carry chain.
 
 A lone road takes one step every 11 cycles in the barrel build and every 19 in
 the end-cap build. With both slots busy, each step of one slot fills the idle
@@ -137,6 +158,12 @@ the third-pass results. The vote takes the bitwise majority of the two first
 results and R. Where R_A and R_B differ, R is the one that repeats a first result,
 so a permanently faulty lane in one barrel copy is outvoted on every road. A lone
 road spends 15 more cycles on a voted step.
+
+The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
+upset of its head bit alone would leave a slot waiting for a head verdict that
+never comes. The result-written flags and the parameter-error flags are single
+flops. An upset of one of them is either overwritten by the next result or ends
+in a mismatch, a vote flagged as corrected or an aborted road with its flag.
 
 The end-cap build cannot outvote a fault that is not moved by the rotation, such as
 one in the activation unit or the final un-rotation multiplexer. Such a fault gives
