@@ -7,17 +7,20 @@ module lul_activation
 #(
     // verilator lint_off UNUSEDPARAM
     // Every unit takes the build configuration, this one needs none of it.
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg = LulCfgBarrel,
     // verilator lint_on UNUSEDPARAM
+    parameter type issue_t  = lul_pkg::lul_issue_t,
+    parameter type sums_t   = lul_pkg::lul_sums_t,
+    parameter type result_t = lul_pkg::lul_result_t
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  lul_issue_t              sums_next_i,
-    input  lul_sums_t               sums_i,
-    input  lul_c_vec_t  [Slots-1:0] c_committed_i,
-    input  logic        [      7:0] threshold_i,
-    output lul_result_t             result_o,
-    output logic                    busy_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  issue_t                 sums_next_i,
+    input  sums_t                  sums_i,
+    input  lul_c_vec_t [Slots-1:0] c_committed_i,
+    input  logic       [      7:0] threshold_i,
+    output result_t                result_o,
+    output logic                   busy_o
 );
 
   // ==========================================================================

@@ -5,19 +5,21 @@
 module lul_fault_manager
   import lul_pkg::*;
 #(
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg = LulCfgBarrel,
+    parameter type result_t  = lul_pkg::lul_result_t,
+    parameter type verdict_t = lul_pkg::lul_verdict_t
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     refresh_i,
-    input  lul_result_t  [Cfg.copies-1:0]            result_i,
+    input  result_t      [Cfg.copies-1:0]            result_i,
     input  logic         [     Slots-1:0][      1:0] slot_gen_i,
     input  logic                                     road_start_valid_i,
     input  logic                                     road_start_slot_i,
     output lul_h_vec_t   [     Slots-1:0]            h_committed_o,
     output lul_c_vec_t   [     Slots-1:0]            c_committed_o,
     output lul_h_vec_t   [Cfg.copies-1:0][Slots-1:0] h_latest_o,
-    output lul_verdict_t                             verdict_o,
+    output verdict_t                                 verdict_o,
     output logic                                     mismatch_o,
     output logic                                     corrected_first_o,
     output logic                                     corrected_second_o,

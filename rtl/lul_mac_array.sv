@@ -7,23 +7,27 @@ module lul_mac_array
 #(
     // verilator lint_off UNUSEDPARAM
     // Every unit takes the build configuration, this one needs none of it.
-    parameter lul_cfg_t Cfg = LulCfgBarrel
+    parameter lul_cfg_t Cfg = LulCfgBarrel,
     // verilator lint_on UNUSEDPARAM
+    parameter type issue_t     = lul_pkg::lul_issue_t,
+    parameter type fetch_req_t = lul_pkg::lul_fetch_req_t,
+    parameter type fetch_rsp_t = lul_pkg::lul_fetch_rsp_t,
+    parameter type sums_t      = lul_pkg::lul_sums_t
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  lul_issue_t                 issue_i,
-    input  lul_x_vec_t                 x_i,
-    input  lul_h_vec_t     [Slots-1:0] h_committed_i,
-    input  lul_h_vec_t     [Slots-1:0] h_latest_i,
-    output lul_fetch_req_t             fetch_o,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  issue_t                 issue_i,
+    input  lul_x_vec_t             x_i,
+    input  lul_h_vec_t [Slots-1:0] h_committed_i,
+    input  lul_h_vec_t [Slots-1:0] h_latest_i,
+    output fetch_req_t             fetch_o,
     // verilator lint_off UNUSEDSIGNAL
     // The corrected flag is reported by the parameter store itself.
-    input  lul_fetch_rsp_t             fetch_i,
+    input  fetch_rsp_t             fetch_i,
     // verilator lint_on UNUSEDSIGNAL
-    output lul_issue_t                 sums_next_o,
-    output lul_sums_t                  sums_o,
-    output logic                       busy_o
+    output issue_t                 sums_next_o,
+    output sums_t                  sums_o,
+    output logic                   busy_o
 );
 
   // ==========================================================================

@@ -299,7 +299,11 @@ module lul_top
     );
 
     lul_mac_array #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .issue_t    (lul_issue_t),
+      .fetch_req_t(lul_fetch_req_t),
+      .fetch_rsp_t(lul_fetch_rsp_t),
+      .sums_t     (lul_sums_t)
     ) u_mac_array (
       .clk_i        (mac_clk),
       .rst_ni       (rst_n),
@@ -322,7 +326,10 @@ module lul_top
     );
 
     lul_activation #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .issue_t (lul_issue_t),
+      .sums_t  (lul_sums_t),
+      .result_t(lul_result_t)
     ) u_activation (
       .clk_i        (activation_clk),
       .rst_ni       (rst_n),
@@ -345,7 +352,9 @@ module lul_top
   logic double_fault;
 
   lul_fault_manager #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .result_t (lul_result_t),
+    .verdict_t(lul_verdict_t)
   ) u_fault_manager (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
