@@ -10,6 +10,9 @@ SIM_DEFINE     := -D
 SIM_PLUSARG    := +
 SIM_RANDOM_INIT := --two-state=random:@SEED@ --two-state-module lul_top
 
+# gate-level runs, cell models without timing
+SIM_GATE       := -nospecify --threads 2
+
 # synthesis lint, latches refused outside the clock gate
 SYN_LINT       := gatesyn lint --rules chip --no-latches --blackbox lul_clock_gate
 SYN_TOP        := --top
