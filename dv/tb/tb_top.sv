@@ -41,6 +41,33 @@ module tb_top;
   // open-drain SDA, the testbench and the target pull low
   assign vif.sda = !(vif.sda_low | vif.sda_oe);
 
+`ifdef LUL_GATE_LEVEL
+  // --------------------------------------------------------------------------
+  // Synthesized netlist
+  // --------------------------------------------------------------------------
+
+  // The netlist keeps the ports of the build's wrapper. The fault hooks reach
+  // inside lul_top by RTL names and are left out.
+`ifdef LUL_ENDCAP
+  lul_endcap dut (
+`else
+  lul_barrel dut (
+`endif
+      .clk_i            (clk),
+      .rst_ni           (vif.rst_n),
+      .bunch_reset_i    (vif.bunch_reset),
+      .layer_valid_i    (vif.layer_valid),
+      .layer_hit_i      (vif.layer_hit),
+      .decision_valid_o (vif.decision_valid),
+      .decision_ready_i (vif.decision_ready),
+      .decision_o       (vif.decision),
+      .scl_i            (vif.scl),
+      .sda_i            (vif.sda),
+      .sda_oe_o         (vif.sda_oe),
+      .i2c_address_sel_i(vif.address_sel),
+      .alarm_o          (vif.alarm)
+  );
+`else
   lul_top #(
       .Cfg(Cfg)
   ) dut (
@@ -101,6 +128,8 @@ module tb_top;
       release dut.u_reset_sync.g_chain[2].chain_q;
     end
   end
+
+`endif
 
   // --------------------------------------------------------------------------
   // Test
