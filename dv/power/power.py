@@ -45,7 +45,7 @@ def read_window(log, kind):
 
 
 def unit_of(name):
-    """lul_ingest for u_top/u_ingest/..., top for the cells of lul_top itself."""
+    """lul_ingest for u_top/u_ingest/..., top for lul_top's own cells and the wrapper's."""
     parts = name.split("/")
     if len(parts) < 3 or parts[1].endswith("_clock_gate"):
         return "top"
@@ -62,9 +62,9 @@ def window_power(directory, window):
     units = read_json(directory / f"{window}.units.json")
     whole = read_json(directory / f"{window}.top.json")
     flops = read_json(directory / f"{window}.flops.json")
-    if len(whole) != 1:
-        fail(f"{window}.top.json: expected the one instance of lul_top")
-    total = next(iter(whole.values()))["total"]
+    if "u_top" not in whole:
+        fail(f"{window}.top.json: no instance of lul_top")
+    total = sum(entry["total"] for entry in whole.values())
     by_unit = collections.Counter()
     for name, entry in units.items():
         by_unit[unit_of(name + "/cell")] += entry["total"]
