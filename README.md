@@ -51,10 +51,14 @@ make ci
 
 It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
 lint with latches refused, both builds), `test` (unit tests on both simulators,
+the cross-check of the SystemVerilog reference model against the Python model,
 the top-level tests on the event-driven simulator and on Verilator, and the
-accuracy run) and `mutants`. `.ci/run` installs the
+accuracy run of the barrel build) and `mutants`. `.ci/run` installs the
 Python packages of the accuracy flow and calls it. `make synth` synthesizes both
-builds and needs `PDK_ROOT` to point at the PDK. The simulator and synthesis commands are in `tools/`, whose README gives
+builds and needs `PDK_ROOT` to point at the PDK. Two targets run outside CI
+because of their length: `make accuracy-endcap`, the accuracy run of the
+end-cap build, and `make power`, the power estimate of both builds on the
+synthesized netlist, which the power estimate document describes. The simulator and synthesis commands are in `tools/`, whose README gives
 the tool versions.
 
 The specification is `doc/interface.rst`. The design is described in
@@ -70,13 +74,15 @@ them.
 |---|---|---|---|---|
 | Single 32-hit road latency | 386 cycles (4.83 us) | 644 cycles (8.05 us) | 416 / 672 cycles | `make tests` (test `latency`) |
 | Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads | 99.990% | not run | 99% | `make accuracy` |
-| Decisions agreeing with the float model | 99.985% | not run | 99.5% | `make accuracy` |
-| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.066 ns | +0.060 ns | 0 ns | `make synth` |
-| Worst setup slack, netlist with wire loads by fan-out | -2.257 ns | -2.538 ns | 0 ns | `make synth` |
-| Failing endpoints in that netlist view | 2,595 of 48,511 | 2,839 of 46,627 | 0 | `make synth` |
-| Cells, flops, area | 291,758, 33,770, 4.29 mm2 | 255,295, 31,911, 3.86 mm2 | | `make synth` |
+| Scores within 2/256 of the float model, 20,000 roads | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.046 ns | +0.066 ns | 0 ns | `make synth` |
+| Worst setup slack, netlist with wire loads by fan-out | -2.808 ns | -2.411 ns | 0 ns | `make synth` |
+| Failing endpoints in that netlist view | 1,641 of 48,611 | 2,896 of 46,727 | 0 | `make synth` |
+| Cells, flops, area | 292,399, 33,836, 4.30 mm2 | 256,356, 31,977, 3.88 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
+| Power after reset, slow corner, synthesized netlist | 67.3 mW | 65.9 mW | 0.4 mW (idle) | the flow of `make power` on a window after reset, by hand (power estimate, section 4) |
+| Energy per 32-hit road, back to back | not measured, at least 218 nJ | not measured, at least 424 nJ | 50 nJ (barrel) | bound from the figure above |
 | Kept TMR copy flops, flops merged across copies | 2,139 of 2,139, 0 | 2,139 of 2,139 | all, 0 | `make synth` |
 | Top-level tests, both builds | 41 passed, 0 failed | | | `make tests`, `make tests-vl` |
 | Mutants killed (27) or proved equivalent (3) | 30 of 30 | | 30 of 30 | `make mutants` |
@@ -84,7 +90,7 @@ them.
 ## Known issues
 
 - The netlist timing view (ideal clocks, wire loads by fan-out, no repair)
-  misses 80 MHz by 2.26 ns (barrel) and 2.54 ns (end-cap) in the cell-update
+  misses 80 MHz by 2.81 ns (barrel) and 2.41 ns (end-cap) in the cell-update
   stage of the activation unit, and by up to 1.8 ns in the ingest input path,
   the road builder, the sequencer and the fault manager. Synthesis's layout
   estimate meets the clock in both builds. Post-layout timing has not been run.
@@ -104,5 +110,18 @@ them.
   move (activation unit, final un-rotation multiplexer).
 - If the road builder stalls for about one orbit, the crossing counter laps the
   closed pointer and the acceptance rules have no defined outcome.
-- Energy and idle power have not been measured.
+- `make power` did not finish on this tree. With its dump open, the gate-level
+  run of each build had not reached the idle window after 25 minutes on the
+  shared machine. Power was measured on a 500-cycle window after reset instead,
+  at 67.3 mW (barrel) and 65.9 mW (end-cap) against the idle limit of 0.4 mW.
+  The energy per road is not measured, and the power after reset alone puts it
+  over 218 nJ (barrel) against 50 nJ. The ingest FIFO entries (9,984 flops,
+  34.7 mW) and the other register groups clocked every cycle through hold
+  multiplexers cause the miss. The proposed gates are listed in the power
+  estimate.
+- Automatic clock gating in synthesis, tried on a copy of the flow, inserted no
+  gate, because the enables it considered are late or untimed.
+- The end-cap accuracy run took 64 minutes on the shared machine and is not
+  part of CI (`make accuracy-endcap`).
+- The synthesis report no longer gives cells and endpoint slacks by unit.
 - Coverage and formal targets are not run.
