@@ -56,9 +56,9 @@ module tb_faults
 `ifdef LUL_ENDCAP
       FtProduct:    return vector_t'(`LUL_MAC0.product_q[index]);
       FtLaneWeight: return vector_t'(`LUL_MAC0.lane_weight_q[index]);
-      FtGateSum:    return vector_t'(`LUL_MAC0.gate_sum_q);
+      FtGateSum:    return vector_t'(`LUL_MAC0.gate_q);
       FtCell:       return vector_t'(`LUL_ACT0.cell_q);
-      FtOutputGate: return vector_t'(`LUL_ACT0.output_gate_q);
+      FtOutputGate: return vector_t'(`LUL_ACT0.output_digits_q);
 `else
       FtProduct:
       return copy == 0 ? vector_t'(`LUL_MAC0.product_q[index]) :
@@ -67,10 +67,10 @@ module tb_faults
       return copy == 0 ? vector_t'(`LUL_MAC0.lane_weight_q[index]) :
           vector_t'(`LUL_MAC1.lane_weight_q[index]);
       FtGateSum:
-      return copy == 0 ? vector_t'(`LUL_MAC0.gate_sum_q) : vector_t'(`LUL_MAC1.gate_sum_q);
+      return copy == 0 ? vector_t'(`LUL_MAC0.gate_q) : vector_t'(`LUL_MAC1.gate_q);
       FtCell: return copy == 0 ? vector_t'(`LUL_ACT0.cell_q) : vector_t'(`LUL_ACT1.cell_q);
       FtOutputGate:
-      return copy == 0 ? vector_t'(`LUL_ACT0.output_gate_q) : vector_t'(`LUL_ACT1.output_gate_q);
+      return copy == 0 ? vector_t'(`LUL_ACT0.output_digits_q) : vector_t'(`LUL_ACT1.output_digits_q);
 `endif
       FtResult: return vector_t'(`LUL_RESULT[copy][index]);
       FtHeadResult: return vector_t'(`LUL_HEAD_RESULT[copy][index]);
@@ -111,9 +111,9 @@ module tb_faults
 `ifdef LUL_ENDCAP
       FtProduct:    `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
       FtLaneWeight: `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
-      FtGateSum:    `LUL_MAC0.gate_sum_q = value[Gates*SumWidth-1:0];
+      FtGateSum:    `LUL_MAC0.gate_q = value[Gates*SumWidth-1:0];
       FtCell:       `LUL_ACT0.cell_q = value[CellWidth-1:0];
-      FtOutputGate: `LUL_ACT0.output_gate_q = value[SigWidth-1:0];
+      FtOutputGate: `LUL_ACT0.output_digits_q = value[SigWidth-1:0];
 `else
       FtProduct:
       if (copy == 0) `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
@@ -122,14 +122,14 @@ module tb_faults
       if (copy == 0) `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
       else `LUL_MAC1.lane_weight_q[index] = value[WeightWidth-1:0];
       FtGateSum:
-      if (copy == 0) `LUL_MAC0.gate_sum_q = value[Gates*SumWidth-1:0];
-      else `LUL_MAC1.gate_sum_q = value[Gates*SumWidth-1:0];
+      if (copy == 0) `LUL_MAC0.gate_q = value[Gates*SumWidth-1:0];
+      else `LUL_MAC1.gate_q = value[Gates*SumWidth-1:0];
       FtCell:
       if (copy == 0) `LUL_ACT0.cell_q = value[CellWidth-1:0];
       else `LUL_ACT1.cell_q = value[CellWidth-1:0];
       FtOutputGate:
-      if (copy == 0) `LUL_ACT0.output_gate_q = value[SigWidth-1:0];
-      else `LUL_ACT1.output_gate_q = value[SigWidth-1:0];
+      if (copy == 0) `LUL_ACT0.output_digits_q = value[SigWidth-1:0];
+      else `LUL_ACT1.output_digits_q = value[SigWidth-1:0];
 `endif
       FtResult: `LUL_RESULT[copy][index] = value[$bits(`LUL_RESULT[0][0])-1:0];
       FtHeadResult: `LUL_HEAD_RESULT[copy][index] = value[$bits(`LUL_HEAD_RESULT[0][0])-1:0];
