@@ -336,7 +336,9 @@ so one upset flop neither asserts nor holds the internal reset. Register groups
 load only on their enable. The MAC arrays, activation units and road builder sit
 behind coarse ``lul_clock_gate`` instances that close while nothing is in flight.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
-them. They load on their enable and on a refresh strobe every 64 cycles.
+them. They load on their enable and on a refresh strobe every 64 cycles. A load
+in a refresh cycle stores the new value, because the refresh writes the voted
+value only in cycles without a load.
 
 The protection map is being completed. Built so far: SECDED on FIFO entries,
 parameter words and output queue entries, parity on event hits, candidate

@@ -219,9 +219,10 @@ never falls a whole orbit behind. Crossing N = P + 1 is closed without an event 
 any cycle in which d(N, counter) is ORBIT - 8 or more and N does not close
 normally. Every layer whose oldest hit holds N, or lies outside (N, counter], has
 that hit discarded and counted in DISCARD and DROP_L, and the loss flag is set when
-a hit was discarded. Each crossing closed this way counts LAPPED. One crossing
-closes per cycle, so the pointer catches up at one crossing per cycle until the
-road builder takes events again. The acceptance rules of section 4.2 hold
+a hit was discarded. Each crossing closed this way counts LAPPED. The pointer
+therefore stays ORBIT - 8 crossings behind the counter while the stall lasts, with
+one lapped crossing for each step of the counter, and catches up by normal closes
+once the road builder takes events again. The acceptance rules of section 4.2 hold
 throughout with the pointer P so kept.
 
 4.5 Buffer errors
