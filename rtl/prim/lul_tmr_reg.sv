@@ -54,6 +54,11 @@ module lul_tmr_reg #(
       enable_i || refresh_i
   ) |-> (copy_q[0] == copy_q[1]) && (copy_q[1] == copy_q[2]))
   else $error("lul_tmr_reg: copies differ after a load");
+
+  // a load wins over a refresh of the same cycle
+  a_load_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |=> q_o == $past(d_i))
+  else $error("lul_tmr_reg: a load was not stored");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
