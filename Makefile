@@ -141,7 +141,7 @@ ci: lint elab test mutants
 
 # The throughput test runs on the netlist and dumps an idle window and a roads
 # window into one VCD. The windows are chosen in the power estimate document,
-# section Method.
+# section Method. power-reset-BUILD takes one window shortly after reset only.
 STA           ?= sta
 POWER_DIR      = $(BUILD)/power
 POWER_KIT     := $(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -149,31 +149,40 @@ POWER_MODELS  := $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
                  $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                  $(POWER_KIT)/sg13g2_sram/verilog/$(SYNTH_MACRO).v \
                  $(POWER_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
-POWER_RUN     := $(SIM_SEED) 21 +TEST=throughput \
-                 +POWER_IDLE_AFTER=60 +POWER_IDLE_DELAY=40 +POWER_IDLE_CYCLES=500 \
+POWER_WINDOWS := +POWER_IDLE_AFTER=60 +POWER_IDLE_DELAY=40 +POWER_IDLE_CYCLES=500 \
                  +POWER_ROADS_FROM=90 +POWER_ROADS=30
+POWER_RESET   := +POWER_IDLE_AFTER=0 +POWER_IDLE_DELAY=1000 +POWER_IDLE_CYCLES=500
+
+# build, folder, plusargs of the windows, names of the windows
+define power_run
+	@mkdir -p $(2)
+	@rm -f $(2)/*
+	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(2)/gate.f
+	$(SIM) $(SIM_GATE) -f $(2)/gate.f dv/power/lul_power_window.sv dv/power/lul_power_bind.sv \
+	  +define+LUL_GATE_LEVEL $(if $(filter endcap,$(1)),+define+LUL_ENDCAP) \
+	  $(SYNTH_DIR)/$(1)/lul_$(1).v $(POWER_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) 21 +TEST=throughput \
+	  $(3) +POWER_VCD=$(2)/windows.vcd > $(2)/gate.log 2>&1 || { tail -20 $(2)/gate.log; exit 1; }
+	index=0; for window in $(4); do \
+	  index=$$((index + 1)); \
+	  awk -v window=$$index -f dv/power/vcd_window.awk $(2)/windows.vcd > $(2)/$$window.vcd || exit 1; \
+	done
+	rm $(2)/windows.vcd
+	for window in $(4); do \
+	  POWER_LIBS="$(SYNTH_LIBS)" POWER_NETLIST=$(SYNTH_DIR)/$(1)/lul_$(1).v POWER_TOP=lul_$(1) \
+	  POWER_SDC=$(SYNTH_SDC) POWER_VCD=$(2)/$$window.vcd POWER_SCOPE=tb_top/dut \
+	  POWER_OUT=$(2)/$$window $(STA) -no_init -exit dv/power/power.tcl \
+	    > $(2)/sta_$$window.log 2>&1 & jobs="$$jobs $$!"; \
+	done; \
+	for job in $$jobs; do wait $$job || status=1; done; \
+	[ -z "$$status" ] || { tail -20 $(2)/sta_*.log; exit 1; }
+	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(4)
+endef
 
 .PHONY: power
 power: $(addprefix power-,$(CONFIGS))
 
+power-reset-%: synth-%
+	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET),idle)
+
 power-%: synth-%
-	@mkdir -p $(POWER_DIR)/$*
-	@rm -f $(POWER_DIR)/$*/*
-	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(POWER_DIR)/$*/gate.f
-	$(SIM) $(SIM_GATE) -f $(POWER_DIR)/$*/gate.f dv/power/lul_power_window.sv dv/power/lul_power_bind.sv \
-	  +define+LUL_GATE_LEVEL $(if $(filter endcap,$*),+define+LUL_ENDCAP) \
-	  $(SYNTH_DIR)/$*/lul_$*.v $(POWER_MODELS) $(SIM_TOP) tb_top $(POWER_RUN) \
-	  +POWER_VCD=$(POWER_DIR)/$*/windows.vcd > $(POWER_DIR)/$*/gate.log 2>&1 \
-	  || { tail -20 $(POWER_DIR)/$*/gate.log; exit 1; }
-	awk -v window=1 -f dv/power/vcd_window.awk $(POWER_DIR)/$*/windows.vcd > $(POWER_DIR)/$*/idle.vcd
-	awk -v window=2 -f dv/power/vcd_window.awk $(POWER_DIR)/$*/windows.vcd > $(POWER_DIR)/$*/roads.vcd
-	rm $(POWER_DIR)/$*/windows.vcd
-	for window in idle roads; do \
-	  POWER_LIBS="$(SYNTH_LIBS)" POWER_NETLIST=$(SYNTH_DIR)/$*/lul_$*.v POWER_TOP=lul_$* \
-	  POWER_SDC=$(SYNTH_SDC) POWER_VCD=$(POWER_DIR)/$*/$$window.vcd POWER_SCOPE=tb_top/dut \
-	  POWER_OUT=$(POWER_DIR)/$*/$$window $(STA) -no_init -exit dv/power/power.tcl \
-	    > $(POWER_DIR)/$*/sta_$$window.log 2>&1 & jobs="$$jobs $$!"; \
-	done; \
-	for job in $$jobs; do wait $$job || status=1; done; \
-	[ -z "$$status" ] || { tail -20 $(POWER_DIR)/$*/sta_*.log; exit 1; }
-	$(PYTHON) dv/power/power.py --build $* --dir $(POWER_DIR)/$*
+	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS),idle roads)

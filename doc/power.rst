@@ -73,15 +73,17 @@ With the dump open, the run of each build had not reached the idle window after
 7 minutes of CPU time (25 minutes on the shared machine), against about
 3 minutes without it. ``make power`` therefore did not finish on this tree
 within the time available, and no figure of the two windows above exists yet.
-The figures of section 4 come from a shorter run of the same flow, described
-there.
+The figures of section 4 come from ``make power-reset-barrel`` and
+``make power-reset-endcap``, which run the same flow on one window shortly
+after reset and end the run with it.
 
 4. Results
 ==========
 
-The figures of this section were measured on a 500-cycle window that opens
-1,000 cycles after the start of the test ``throughput``, in the netlist of each
-build, with the same cell models, OpenSTA script and reader as ``make power``.
+The figures of this section were measured by ``make power-reset-BUILD`` on a
+500-cycle window that opens 1,000 cycles after the start of the test
+``throughput``, in the netlist of each build, with the same cell models,
+OpenSTA script and reader as ``make power``.
 The block has left reset, its parameters are not loaded, it is not enabled, and
 the first I2C transfer of the test is under way. The scrubber is not built in
 this tree. This window stands in for the idle window of section 2 because it is
@@ -112,12 +114,12 @@ The MAC array and activation rows hold both copies of the barrel build.
 =======================  ===========  ===========  ===========  ===========
 Unit                     Barrel, uW   in flops     End-cap, uW  in flops
 =======================  ===========  ===========  ===========  ===========
-``lul_ingest``           44,439       42,047       44,374       42,047
+``lul_ingest``           44,434       42,047       44,367       42,047
 ``lul_fault_manager``    9,101        9,083        7,753        7,736
 ``lul_regfile``          4,348        4,344        4,348        4,344
 ``lul_candidate_queue``  3,661        3,658        3,660        3,658
 ``lul_sequencer``        3,172        3,160        3,172        3,160
-top level                898          56           928          56
+top level                897          56           926          56
 ``lul_output``           695          694          695          694
 ``lul_param_store``      562          533          558          533
 ``lul_i2c_target``       378          377          378          377

@@ -12,11 +12,12 @@ module lul_power_window (
     input logic        scl
 );
 
-  // The idle window opens IDLE_DELAY cycles after word IDLE_AFTER and lasts
-  // IDLE_CYCLES cycles, with no hit and no I2C edge in it. The roads window
-  // runs from the handshake of word ROADS_FROM to that of word ROADS_FROM +
-  // ROADS, so it holds whole road periods. Both go into the dump POWER_VCD,
-  // idle first, and the run ends with the roads window.
+  // The idle window opens IDLE_DELAY cycles after word IDLE_AFTER (or after
+  // the start, for 0) and lasts IDLE_CYCLES cycles, with no hit and no I2C
+  // edge in it unless it follows reset. The roads window runs from the
+  // handshake of word ROADS_FROM to that of word ROADS_FROM + ROADS, so it
+  // holds whole road periods. Both go into the dump POWER_VCD, idle first, and
+  // the run ends with the last window.
 
   int      roads_from;
   int      roads;
@@ -78,20 +79,21 @@ module lul_power_window (
   // Idle window
   always @(posedge clk) begin
     if (idle_cycles > 0 && !idle_done) begin
-      if (idle_open_cycle < 0 && word_count >= idle_after && idle_after > 0)
+      if (idle_open_cycle < 0 && word_count >= idle_after)
         idle_open_cycle = cycle_count + idle_delay;
       if (cycle_count == idle_open_cycle) begin
         idle_start = $realtime;
         $display("POWER idle window opens at %0t", $realtime);
         if (vcd != "") $dumpon;
       end else if (idle_open_cycle >= 0 && cycle_count > idle_open_cycle) begin
-        if (layer_valid !== '0 || scl !== prev_scl) idle_faults++;
+        if (idle_after > 0 && (layer_valid !== '0 || scl !== prev_scl)) idle_faults++;
         if (cycle_count == idle_open_cycle + idle_cycles) begin
           idle_done = 1'b1;
           if (vcd != "") $dumpoff;
           $display("POWER idle window closes at %0t after %0.3f ns, %0d cycles", $realtime,
                    $realtime - idle_start, idle_cycles);
           if (idle_faults != 0) $fatal(1, "POWER idle window saw %0d hits or I2C edges", idle_faults);
+          if (roads == 0) $finish;
         end
       end
     end

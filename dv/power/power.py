@@ -89,29 +89,39 @@ def main():
     parser = argparse.ArgumentParser(description="Energy per road and idle power of one build.")
     parser.add_argument("--build", required=True, choices=("barrel", "endcap"))
     parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--windows", nargs="+", default=["idle", "roads"], choices=("idle", "roads"))
     args = parser.parse_args()
 
     log = args.dir / "gate.log"
-    road_time, road_cycles, roads = read_window(log, "roads")
     idle_time, idle_cycles, _ = read_window(log, "idle")
-    if roads <= 0:
-        fail(f"{log}: no roads in the roads window")
-    road_total, road_units, road_flops, road_groups = window_power(args.dir, "roads")
     idle_total, idle_units, idle_flops, idle_groups = window_power(args.dir, "idle")
+    if "roads" in args.windows:
+        road_time, road_cycles, roads = read_window(log, "roads")
+        if roads <= 0:
+            fail(f"{log}: no roads in the roads window")
+        road_total, road_units, road_flops, road_groups = window_power(args.dir, "roads")
+        per_road = road_time / roads
+    else:
+        road_cycles = roads = 0
+        road_total, per_road = 0.0, 0.0
+        road_units, road_flops, road_groups = collections.Counter(), collections.Counter(), {}
 
-    per_road = road_time / roads
     energy = road_total * per_road
     target = ROAD_ENERGY_TARGET.get(args.build)
     out = [
         f"Power of lul_{args.build}, slow corner, synthesized netlist",
         "",
         f"{'Window':<8} {'cycles':>8} {'roads':>6} {'power':>12}",
-        f"{'roads':<8} {road_cycles:8d} {roads:6d} {road_total * 1e3:9.3f} mW",
         f"{'idle':<8} {idle_cycles:8d} {'':>6} {idle_total * 1e3:9.3f} mW",
-        "",
-        f"{'Figure':<22} {'value':>12} {'target':>11}   result",
-        f"{'energy per road':<22} {energy * 1e9:9.2f} nJ {verdict(energy, target, 'nJ', 1e9)}",
-        f"{'idle power':<22} {idle_total * 1e3:9.3f} mW "
+    ]
+    if roads:
+        out.append(f"{'roads':<8} {road_cycles:8d} {roads:6d} {road_total * 1e3:9.3f} mW")
+    out += ["", f"{'Figure':<22} {'value':>12} {'target':>11}   result"]
+    if roads:
+        out.append(f"{'energy per road':<22} {energy * 1e9:9.2f} nJ "
+                   f"{verdict(energy, target, 'nJ', 1e9)}")
+    out += [
+        f"{'idle power' if roads else 'power after reset':<22} {idle_total * 1e3:9.3f} mW "
         f"{verdict(idle_total, IDLE_POWER_TARGET, 'mW', 1e3)}",
         "",
         f"{'Unit':<22} {'road nJ':>9} {'in flops':>9} {'idle uW':>9} {'in flops':>9}",
@@ -122,7 +132,7 @@ def main():
                    f"{idle_flops[unit] * 1e6:9.1f}")
     out.append(f"{'total':<22} {energy * 1e9:9.2f} {sum(road_flops.values()) * per_road * 1e9:9.2f} "
                f"{idle_total * 1e6:9.1f} {sum(idle_flops.values()) * 1e6:9.1f}")
-    out += ["", f"Register groups with the highest idle power", "",
+    out += ["", "Register groups with the highest idle power", "",
             f"{'Unit':<22} {'flops':>6} {'idle uW':>9} {'road nJ':>9}  group"]
     ranked = sorted(idle_groups.items(), key=lambda item: -item[1][1])[:GROUPS_SHOWN]
     for (unit, group), (count, power) in ranked:

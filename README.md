@@ -81,7 +81,7 @@ them.
 | Failing endpoints in that netlist view | 1,641 of 48,611 | 2,896 of 46,727 | 0 | `make synth` |
 | Cells, flops, area | 292,399, 33,836, 4.30 mm2 | 256,356, 31,977, 3.88 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
-| Power after reset, slow corner, synthesized netlist | 67.3 mW | 65.9 mW | 0.4 mW (idle) | the flow of `make power` on a window after reset, by hand (power estimate, section 4) |
+| Power after reset, slow corner, synthesized netlist | 67.3 mW | 65.9 mW | 0.4 mW (idle) | `make power-reset-barrel`, `make power-reset-endcap` |
 | Energy per 32-hit road, back to back | not measured, at least 218 nJ | not measured, at least 424 nJ | 50 nJ (barrel) | bound from the figure above |
 | Kept TMR copy flops, flops merged across copies | 2,139 of 2,139, 0 | 2,139 of 2,139 | all, 0 | `make synth` |
 | Top-level tests, both builds | 41 passed, 0 failed | | | `make tests`, `make tests-vl` |
