@@ -70,8 +70,8 @@ were then cut to 500 idle cycles and 30 roads, which keeps each dump of the
 roads window near a gigabyte.
 
 With the dump open, the run of each build had not reached the idle window after
-7 minutes of CPU time (25 minutes on the shared machine), against about
-3 minutes without it. ``make power`` therefore did not finish on this tree
+11 minutes of CPU time (40 minutes on the shared machine), against about
+3 minutes without it, and was stopped. ``make power`` therefore did not finish on this tree
 within the time available, and no figure of the two windows above exists yet.
 The figures of section 4 come from ``make power-reset-barrel`` and
 ``make power-reset-endcap``, which run the same flow on one window shortly

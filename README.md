@@ -111,8 +111,8 @@ them.
 - If the road builder stalls for about one orbit, the crossing counter laps the
   closed pointer and the acceptance rules have no defined outcome.
 - `make power` did not finish on this tree. With its dump open, the gate-level
-  run of each build had not reached the idle window after 25 minutes on the
-  shared machine. Power was measured on a 500-cycle window after reset instead,
+  run of each build had not reached the idle window after 40 minutes on the
+  shared machine (11 minutes of CPU time) and was stopped. Power was measured on a 500-cycle window after reset instead,
   at 67.3 mW (barrel) and 65.9 mW (end-cap) against the idle limit of 0.4 mW.
   The energy per road is not measured, and the power after reset alone puts it
   over 218 nJ (barrel) against 50 nJ. The ingest FIFO entries (9,984 flops,
