@@ -81,7 +81,7 @@ them.
 | Failing endpoints in that netlist view | 1,641 of 48,611 | 2,896 of 46,727 | 0 | `make synth` |
 | Cells, flops, area | 292,399, 33,836, 4.30 mm2 | 256,356, 31,977, 3.88 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
-| Power after reset, slow corner, synthesized netlist | 67.3 mW | 65.9 mW | 0.4 mW (idle) | the flow of `make power` on a window after reset, by hand (power estimate, section 4) |
+| Power after reset, slow corner, synthesized netlist | 67.3 mW | 65.9 mW | 0.4 mW (idle) | `make power-reset-barrel`, `make power-reset-endcap` |
 | Energy per 32-hit road, back to back | not measured, at least 218 nJ | not measured, at least 424 nJ | 50 nJ (barrel) | bound from the figure above |
 | Kept TMR copy flops, flops merged across copies | 2,139 of 2,139, 0 | 2,139 of 2,139 | all, 0 | `make synth` |
 | Top-level tests, both builds | 41 passed, 0 failed | | | `make tests`, `make tests-vl` |
@@ -111,8 +111,8 @@ them.
 - If the road builder stalls for about one orbit, the crossing counter laps the
   closed pointer and the acceptance rules have no defined outcome.
 - `make power` did not finish on this tree. With its dump open, the gate-level
-  run of each build had not reached the idle window after 25 minutes on the
-  shared machine. Power was measured on a 500-cycle window after reset instead,
+  run of each build had not reached the idle window after 40 minutes on the
+  shared machine (11 minutes of CPU time) and was stopped. Power was measured on a 500-cycle window after reset instead,
   at 67.3 mW (barrel) and 65.9 mW (end-cap) against the idle limit of 0.4 mW.
   The energy per road is not measured, and the power after reset alone puts it
   over 218 nJ (barrel) against 50 nJ. The ingest FIFO entries (9,984 flops,
