@@ -57,8 +57,8 @@ module lul_tmr_reg #(
 
   // a load wins over a refresh of the same cycle
   a_load_stored :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |=> q_o == $past(d_i))
-  else $error("lul_tmr_reg: a load was not stored");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && enable_i |=> q_o === $past(d_i))
+  else $error("lul_tmr_reg: a load was not stored in %m");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
