@@ -702,6 +702,45 @@ module tb_i2c;
     expect_reg(AddrCrcLo, 8'h34, "CRC low byte");
   endtask
 
+  // Pointer wrap, a transfer cut after the pointer high byte, staged bytes kept
+  // after a commit and road bytes staged for one road and committed for another.
+  task automatic test_pointer_corners();
+    bit         ack;
+    bit         acks[$];
+    logic [7:0] data[$];
+
+    bus_write('hFFFF, '{8'h00, 8'h00}, acks);
+    check(same_acks(acks, '{1'b0, 1'b0}), $sformatf("writes at 0xFFFF and 0x0000 acked %p", acks));
+    bus_read_current(1, data);
+    check(data[0] == 8'h01, $sformatf("pointer wrapped to 0x0001 reads 0x%02h", data[0]));
+
+    bus_read(AddrThreshold, 1, data);
+    bus_start();
+    write_byte({TargetAddress, 1'b0}, ack);
+    write_byte(8'h04, ack);
+    check(ack, "pointer high byte acknowledged");
+    bus_stop();
+    bus_read_current(1, data);
+    check(data[0] == 8'(model_config.min_hits), $sformatf(
+          "pointer kept after a transfer cut after its high byte, read 0x%02h", data[0]));
+
+    write_reg(AddrCrcLo, 8'h34, 1'b1);
+    write_reg(AddrCrcHi, 8'h12, 1'b1);
+    write_reg(AddrCrcHi, 8'h56, 1'b1);
+    model_config.crc_expected = 16'h5634;
+    check_config("CRC_HI alone commits the kept low byte");
+
+    bus_write(AddrRoad + 4 * 10, '{8'h21, 8'hFE, 8'hF5}, acks);
+    check(same_acks(acks, '{1'b1, 1'b1, 1'b1}), "road 10 bytes staged");
+    write_reg(AddrRoad + 4 * 20 + 3, 8'hFF, 1'b1);
+    repeat (3) @(negedge clk);
+    check(road_table[20] == road_entry(8'h21, 8'hFE, 4'h5, 1'b1), $sformatf(
+          "road 20 committed from the bytes staged at road 10: %p", road_table[20]));
+    bus_read(AddrRoad + 4 * 20, 4, data);
+    check(same(data, '{8'h21, 8'hFE, 8'h05, 8'h01}), $sformatf("road 20 reads %p", data));
+    check(road_table[10] == '0, "road 10 unchanged");
+  endtask
+
   // START or STOP inside a byte abandons it.
   task automatic test_abandon();
     bit ack;
@@ -1190,6 +1229,7 @@ module tb_i2c;
     test_identity();
     test_config();
     test_staged();
+    test_pointer_corners();
     test_abandon();
     test_wrong_address();
     test_counters();
