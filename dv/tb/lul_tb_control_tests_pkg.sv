@@ -260,12 +260,19 @@ package lul_tb_control_tests_pkg;
     endfunction
 
     // One late hit on every given layer in each of count cycles, scheduled a
-    // few cycles ahead. Returns the cycle of the last hits.
+    // few cycles ahead. A cycle that already carries a hit of one of the
+    // layers is skipped, so other traffic may run. Returns the cycle of the
+    // last hits.
     task automatic late_hits(bit [31:0] layers, longint count, output longint last);
       longint at = env.cycle + 4;
       for (longint i = 0; i < count; i++) begin
+        bit taken = 1'b0;
         while (at > env.cycle + 8) @(posedge env.vif.clk);
-        for (int l = 0; l < Layers; l++) if (layers[l]) env.schedule_hit(l, at, late_hit());
+        for (int l = 0; l < Layers; l++)
+          if (layers[l])
+            for (int k = 0; k < env.hit_cycle[l].size(); k++) taken |= env.hit_cycle[l][k] == at;
+        if (taken) i--;
+        else for (int l = 0; l < Layers; l++) if (layers[l]) env.schedule_hit(l, at, late_hit());
         at++;
       end
       last = at - 1;
