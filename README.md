@@ -57,6 +57,14 @@ Python packages of the accuracy flow and calls it. `make synth` synthesizes both
 builds and needs `PDK_ROOT` to point at the PDK. The simulator and synthesis commands are in `tools/`, whose README gives
 the tool versions.
 
+`make upsets` runs the single-bit upset campaign, 5,000 upsets on each build.
+The flip-flop and latch bits are taken from the RTL at every run with Yosys and
+slang, and the site table is checked in both simulators before the campaign runs
+on the event-driven simulator in `UPSET_CHUNKS` chunks per build, `JOBS` at a
+time. Every upset is forced from the testbench under traffic and judged against
+the reference model. The target fails when a criterion is missed or a chunk does
+not finish, and the report is written to `build/upset/report.txt`.
+
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, and the review findings with their tests are in
 `doc/design_review.rst`.
@@ -80,6 +88,9 @@ them.
 | Kept TMR copy flops, flops merged across copies | 2,139 of 2,139, 0 | 2,139 of 2,139 | all, 0 | `make synth` |
 | Top-level tests, both builds | 41 passed, 0 failed | | | `make tests`, `make tests-vl` |
 | Mutants killed (27) or proved equivalent (3) | 30 of 30 | | 30 of 30 | `make mutants` |
+| Single-bit upsets ending with every word correct | 4,078 (97.21%) of 4,195 | 4,526 (97.00%) of 4,666 | 99% | `make upsets` |
+| Single-bit upsets ending with a silent wrong word | 46 (1.10%) | 51 (1.09%) | at most 0.2% | `make upsets` |
+| Flop and latch bits drawn, bits left out (road table, configuration) | 32,758, 1,477 | 30,729, 1,477 | | `make upsets` |
 
 ## Known issues
 
@@ -91,9 +102,30 @@ them.
 - The registered FIFO head of the ingest is a plain copy without check bits.
   An upset there is not corrected, and a head that waits alone is reloaded from
   its SECDED word every cycle.
-- The upset campaign, the directed upsets per register class, the scrubber and
-  the parity checks on configuration registers are not built. The
-  `config_error` flag of the decision word is always zero.
+- The directed upsets per register class, the scrubber and the parity checks on
+  configuration registers are not built. The `config_error` flag of the
+  decision word is always zero.
+- The upset campaign misses both criteria on both builds. Most silent wrong
+  words follow an upset of an ingest FIFO pointer or count (`lul_fifo`,
+  `drain_q`), which carry no protection. The layer then loses a hit in every
+  later event, mostly without the loss flag, until reset. The waiting list of
+  the candidate pool, the emit and scan registers of the road builder and the
+  event buffer give further silent, missing or unflagged extra words. Because
+  the scrubber is missing, a second upset in a parameter word is a double error
+  that aborts every road until reset.
+- The campaign probes the block only after a bad window, so damage that shows
+  in no word of its own window is charged to a later upset. The report names
+  the earlier upsets whose windows raised a design assertion. Such an assertion
+  can fire every cycle until the next reset (the parity check of the staged road
+  write, the FIFO pointer checks), which slows the simulation of that chunk.
+- The campaign of 5,000 upsets per build did not finish on the shared machine
+  in the time it had. 4,195 (barrel) and 4,666 (end-cap) upsets were judged,
+  and both criteria are missed whatever the rest would give. One upset of the
+  waiting list of the candidate pool (barrel, upset 4441) put unknown values
+  into the sequencer, and its window never ended. The simulator needs about
+  0.65 s of CPU time per upset, so `make upsets` would take about 15 minutes on
+  eight free cores against the target of 10. None of the draws fell on one of
+  the 7 (barrel) or 5 (end-cap) clock-gate latch bits.
 - No layout has been run, so the routed netlist is not checked for kept TMR
   copies and separate datapath copies, and no upset is repeated on it.
 - A permanently stuck lane is tested only in the engine unit test, with a
