@@ -147,22 +147,18 @@ module lul_ingest #(
   // both moves, so the close does not wait for a subtraction modulo L. An
   // in-phase bunch reset moves the counter from L - 1 to 0, which is a step
   // like any other.
+  // Both neighbours of the span are formed from the flops and the close only
+  // selects one, so it never enters a carry chain.
   crossing_t span_q;
   crossing_t span_d;
+  crossing_t span_up;
+  crossing_t span_down;
   logic      advance;
 
-  assign advance = (counter_zero || phase_q) && !flush;
-
-  always_comb begin
-    span_d = span_q;
-    if (flush) begin
-      span_d = '0;
-    end else if (advance && !closing) begin
-      span_d = span_q + 1'b1;
-    end else if (closing && !advance) begin
-      span_d = span_q - 1'b1;
-    end
-  end
+  assign advance   = (counter_zero || phase_q) && !flush;
+  assign span_up   = span_q + 1'b1;
+  assign span_down = span_q - 1'b1;
+  assign span_d    = flush ? '0 : advance ? span_up : span_down;
 
   lul_tmr_reg #(
       .T         (crossing_t),
