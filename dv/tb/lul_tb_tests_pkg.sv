@@ -1000,6 +1000,7 @@ package lul_tb_tests_pkg;
       // two bits of word 0 of the active bank
       env.param_error_mode = 1'b1;
       env.inject(env.active_bank, 0, (72'h1 << 3) | (72'h1 << 40));
+      env.expect_count("SCRUB_DOUBLE", 1, 16'hFFFF);
       first = env.sb.words.size();
       track_traffic(tracks, 30, 4, 10, 20);
       env.drain();
