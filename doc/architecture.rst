@@ -340,11 +340,21 @@ them. They load on their enable and on a refresh strobe every 64 cycles. A load
 in a refresh cycle stores the new value, because the refresh writes the voted
 value only in cycles without a load.
 
-The protection map is being completed. Built so far: SECDED on FIFO entries,
-parameter words and output queue entries, parity on event hits, candidate
-headers, records and road entries, TMR on the sequencer slots, the committed
-state, the ingest and output control state and the bank pointer, and the full
-compare of every step.
+The protection map is built as the architecture gives it. SECDED covers the
+FIFO entries and the waiting FIFO heads, the parameter words and the output
+queue entries. Parity covers event hits and event headers, candidate headers
+and records, road-table entries and the configuration registers. The control
+state of every unit is held in ``lul_tmr_reg``, with the committed state, the
+slot headers and records, the bank pointer, ENABLE and THRESHOLD. Every step is
+compared in full. The scrubber walks both parameter banks.
+
+Some registers carry no protection, because an upset there is rare and its
+effect bounded, or ends in a flag: the road builder's per-road hit counters,
+shift registers and write-out window bounds, the crossing of the newest hit of
+each layer, the register file's staged bytes, counters and status, the I2C
+target, the result-written flags of the fault manager, and the port and CRC
+registers of the parameter store. They are drawn in the upset campaign like
+every other flop.
 
 5. Slow control
 ===============

@@ -67,7 +67,6 @@ Id       Failing case                                                    Severit
 SR-1     Synthesis merges the three flops of a TMR register and the      high      Keep attributes on TMR copies. Units are synthesized as their    ``make synth`` counts kept TMR copies and
          duplicated decoders, so one upset reaches every copy while                own modules, which keeps the datapath copies apart.              flops merged across copies; the routed
          every sign-off check passes.                                                                                                               netlist is not checked yet
-         every sign-off check passes.
 SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  ``stuck_lane`` (product register of copy 0
          results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.                            held for 40 roads), ``unit-engine``
 SR-3     One upset in the reset synchronizer resets and disables the     high      Three release chains and a majority gate.                        ``reset_sync_upset``
@@ -84,8 +83,11 @@ SR-6     A bunch reset away from the wrap leaves the aligner thousands   high   
 ================
 
 A third review covered the changes made to the plan since the second review
-and found the cases of the following table. The fixes are proposed and not
-yet in the design, and none of the covering tests exists yet.
+and found the cases of the following table. TR-1 is settled in the interface
+specification (section 4.4) and TR-7 in ``lul_tmr_reg``, whose load wins over the
+refresh and whose assertion checks every load. The other fixes are proposed and
+not yet in the design, and their covering tests do not exist yet. They stand in
+the known-issues list of the README.
 
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
