@@ -1325,6 +1325,7 @@ package lul_tb_control_tests_pkg;
                     values[Layers+9]
                     ));
       if (lapped) begin
+        env.expect_count("LAPPED", 1, 16'hFFFF);
         lul_log::check(values[Layers+7] > 0, "LAPPED 0 with the road builder busy past the lap distance");
         lul_log::check(values[Layers+3] > 0, "DISCARD 0 after lapped crossings");
       end else begin

@@ -203,7 +203,8 @@ package lul_tb_fault_tests_pkg;
       allow_votes();
       voted_roads("product", FtProduct, 13, 9, 3);
       voted_roads("lane weight", FtLaneWeight, 4, 4, 5);
-      voted_roads("gate sum", FtGateSum, 0, 17, 2);
+      // bits 12 to 15 of the candidate gate g, the third 17-bit field
+      voted_roads("gate sum", FtGateSum, 0, 46, 2);
       one_road(road_b);
       finish_checks();
     endtask
@@ -525,10 +526,13 @@ package lul_tb_fault_tests_pkg;
       // a double-bit error in the shadow bank, found by the scrubber
       env.inject(!env.active_bank, 20, (72'h1 << 2) | (72'h1 << 50));
       env.wait_cycles(2 * BankWords * 4 + 200);
+
+      // The count rises on every pass over the word, so the scrubber is
+      // stopped before it is read.
+      env.write_reg(RegScrub, 8'd0);
       env.read_counter(RegScrubDouble, scrub_double);
       lul_log::check(scrub_double >= 1, "SCRUB_DOUBLE zero after a double-bit error");
       check_status_bit(StParamDouble, 1'b1, "PARAM_DOUBLE");
-      env.write_reg(RegScrub, 8'd0);
       env.expect_count("PARAM_SINGLE", single_after, single_after);
       env.expect_count("SCRUB_CORRECTED", 1, 1);
       env.expect_count("SCRUB_DOUBLE", scrub_double, scrub_double);
