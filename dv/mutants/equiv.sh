@@ -9,14 +9,17 @@ root=$(pwd)
 work=$copy/equiv
 rm -rf "$work"; mkdir -p "$work"
 git -C "$root" show "HEAD:$file" > "$work/gold.sv"
+
+# the primitives a unit instantiates, the mutated file left out
+prims=$(ls "$root"/rtl/prim/*.sv | grep -v "/${file##*/}$" | tr '\n' ' ')
 cat > "$work/proof.eqy" <<EQY
 [gold]
-read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $work/gold.sv --top $top
+read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $prims $work/gold.sv --top $top
 prep -top $top
 async2sync
 
 [gate]
-read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $copy/$file --top $top
+read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $prims $copy/$file --top $top
 prep -top $top
 async2sync
 
