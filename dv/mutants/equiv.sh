@@ -12,19 +12,29 @@ git -C "$root" show "HEAD:$file" > "$work/gold.sv"
 
 # the primitives a unit instantiates, the mutated file left out
 prims=$(ls "$root"/rtl/prim/*.sv | grep -v "/${file##*/}$" | tr '\n' ' ')
-cat > "$work/proof.eqy" <<EQY
-[gold]
+
+# Yosys's own equivalence commands, because a partitioned proof splits the
+# carry-save trees of the activation unit into some ten thousand partitions.
+# The unchanged cells pair up by structure, so only the mutated cone is proved.
+cat > "$work/proof.ys" <<YS
 read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $prims $work/gold.sv --top $top
 prep -top $top
+flatten
 async2sync
-
-[gate]
+rename $top gold
+design -stash gold
 read_slang -D SYNTHESIS $root/rtl/lul_pkg.sv $prims $copy/$file --top $top
 prep -top $top
+flatten
 async2sync
-
-[strategy sat]
-use sat
-depth 5
-EQY
-cd "$work" && eqy -f proof.eqy > proof.log 2>&1
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+YS
+cd "$work" && yosys -q -l proof.log proof.ys > /dev/null 2>&1
