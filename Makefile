@@ -145,7 +145,7 @@ upsets:
 	  --jobs $(JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
 	  --verilator "$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps"
 
-ci: lint elab test mutants
+ci: lint elab test upsets mutants
 
 # -----------------------------------------------------------------------------
 # Power of the synthesized netlist, outside CI
