@@ -332,9 +332,24 @@ module lul_activation
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sums_i.valid |-> !$isunknown(threshold_i));
 
+  // The announcement is held in a flop that the reset clears, because the gated clock stops
+  // in reset and an attempt begun before it would otherwise end long after it.
+  logic     announced_q;
+  lul_tag_t announced_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announced_q     <= 1'b0;
+      announced_tag_q <= '0;
+    end else begin
+      announced_q     <= sums_next_i.valid;
+      announced_tag_q <= sums_next_i.tag;
+    end
+  end
+
   next_announces_sums :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sums_next_i.valid |=> sums_i.valid && sums_i.tag == $past(sums_next_i.tag));
+    announced_q |-> sums_i.valid && sums_i.tag == announced_tag_q);
 
   sums_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sums_i.valid |-> $past(sums_next_i.valid));
