@@ -172,7 +172,10 @@ of the block has the same effect. The reset is in phase
 when the counter was at ORBIT - 1 in that cycle. An out-of-phase reset flushes
 every elastic buffer, counts each flushed hit in FLUSH and DROP_L, sets the loss
 flag when a hit was flushed, and sets the closed pointer to ORBIT - 1. Hits taken in the cycle of the
-reset are flushed with the others. A committed change of ORBIT has the same effect
+reset are flushed with the others. The reset takes precedence over a close, normal
+or lapped, in the same cycle, which then closes nothing. Every hit that the reset
+removes, a hit whose check bits fail included, is counted in FLUSH and DROP_L
+alone, so each removed hit is counted under exactly one reason. A committed change of ORBIT has the same effect
 without counting and without the loss flag. After reset the counter is 0 and the closed pointer
 is ORBIT - 1.
 
@@ -246,8 +249,9 @@ A road becomes a candidate of the event when its matched layers number at least
 max(MIN_HITS, 1) and its matched high-threshold hits at least MIN_HT. The
 candidates of an event are taken in ascending road index. A hit can match several
 roads, and each such road is an independent candidate. MIN_HITS and MIN_HT are
-sampled when an event's scan starts, and a road-table entry written while a scan
-runs takes effect from the next event.
+sampled when an event's scan starts. A road-table entry written while an event is
+scanned or written out takes effect from the next event, so the words of an event
+are always built from the entries its scan used.
 
 Every road-table entry carries a parity bit. An entry whose parity fails is never
 matched, raises the configuration error of section 7 within two cycles and keeps
@@ -343,8 +347,9 @@ uncorrectable set and score and decision zero. The head follows the same rules.
 The configuration error is raised while a road-table entry or one of the
 configuration registers ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB
 fails its parity check, and it ends when every failing register has been written
-again. A staged field is written again when its last byte commits it. Every word
-queued while the error is raised has config_error set. Each rise of the error
+again. A staged field is written again when its last byte commits it. A word has
+config_error set when the error was raised at the start of its event's scan or is
+raised when the word is queued. Each rise of the error
 counts CONFIG_PARITY and sets STATUS.CONFIG_ERROR. CONTROL.ENABLE and THRESHOLD are
 held in three copies and voted, so one upset of them is masked and raises nothing.
 
@@ -508,7 +513,8 @@ Bit    Name                Set by
 A bit that is set in the cycle in which a one is written to it stays set. Because
 CONFIG_ERROR is set by the rise of the error, it can be cleared while the error is
 still raised, and it is set again only by the next rise. ``alarm_o`` is the OR of
-STATUS bits whose ALARM_MASK bit is zero.
+STATUS bits whose ALARM_MASK bit is zero. While ALARM_MASK fails its parity check
+a mask of zero is used, so an upset of the mask cannot hide the error it raises.
 
 9. Reset
 ========
@@ -542,7 +548,10 @@ Back-to-back 32-hit roads, no overflow  300,000 per s   150,000 per s
 The outcome of requests that meet on one resource is fixed as follows.
 
 - A hit written in the cycle its crossing closes is late.
-- A road-table entry committed while a scan runs is used from the next event.
+- A road-table entry committed while an event is scanned or written out is used
+  from the next event.
+- An out-of-phase bunch reset in the cycle of a close wins, and the crossing is
+  not closed.
 - A host write to the shadow bank during a check, or while a road holds the shadow
   bank, is refused.
 - A reload changes the bank only for roads that start after the check passed.

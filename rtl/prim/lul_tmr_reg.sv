@@ -31,13 +31,31 @@ module lul_tmr_reg #(
   // Copies
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_q <= {3{Width'(ResetValue)}};
-    end else if (enable_i) begin
-      copy_q <= {3{Width'(d_i)}};
-    end else if (refresh_i) begin
-      copy_q <= {3{voted}};
+  // Each copy has its own clock gate and keeps its hold multiplexer, so an
+  // extra edge from an upset gate latch reloads that copy with its own value.
+  // The gates also open during reset, because a reset held from power-up gives
+  // a simulator no falling edge and the copies would then see no edge at all.
+  logic       copy_enable;
+  logic [2:0] copy_clk;
+
+  assign copy_enable = enable_i || refresh_i || !rst_ni;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+    lul_clock_gate u_clock_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_enable),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_clk[copy])
+    );
+
+    always_ff @(posedge copy_clk[copy] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q[copy] <= Width'(ResetValue);
+      end else if (enable_i) begin
+        copy_q[copy] <= Width'(d_i);
+      end else if (refresh_i) begin
+        copy_q[copy] <= voted;
+      end
     end
   end
 
