@@ -200,6 +200,7 @@ package lul_pkg;
   // candidate header, even parity over the other bits
   typedef struct packed {
     logic                     parity;
+    logic                     config_error;  // raised at the start of the scan
     logic [CountWidth-1:0]    hit_count;
     logic [Layers-1:0]        mask;
     logic [RoadWidth-1:0]     road;
@@ -322,6 +323,7 @@ package lul_pkg;
     logic                     uncorrectable;
     logic                     param_error;
     logic                     input_error;
+    logic                     config_error;  // carried from the candidate header
     logic                     decision;
     logic [ScoreWidth-1:0]    score;
     logic [CountWidth-1:0]    hit_count;
