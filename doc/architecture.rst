@@ -399,3 +399,7 @@ registers without parity. An upset there is committed with the next write of the
 last byte and then carries a good parity. A road entry is written whole with its
 parity bit and held until the road builder takes it between scans.
 
+``alarm_o`` is the OR of the STATUS bits that ALARM_MASK leaves unmasked. While
+ALARM_MASK fails its parity, a mask of zero is used, because an upset of the mask
+could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
+A read of ALARM_MASK still returns the stored value.

@@ -601,7 +601,12 @@ module lul_regfile
     end
   end
 
-  assign alarm_o = |(status_q & ~guarded_q.alarm_mask);
+  // A mask that fails its parity is replaced by zero, so that an upset of the
+  // mask cannot hide the configuration error it raises itself.
+  logic [7:0] alarm_mask;
+
+  assign alarm_mask = parity_fail[FieldAlarmMask] ? '0 : guarded_q.alarm_mask;
+  assign alarm_o    = |(status_q & ~alarm_mask);
 
   // ==========================================================================
   // Counter high-byte latch

@@ -1004,6 +1004,49 @@ module tb_i2c;
     check(!alarm, "alarm gone");
   endtask
 
+  // While ALARM_MASK fails its parity the whole mask is dropped, so the error
+  // that an upset of the mask raises reaches alarm_o whatever the mask holds.
+  task automatic test_alarm_mask_parity();
+    lul_status_t s;
+    write_reg(AddrStatus, 8'hFF, 1'b1);
+    model_status = '0;
+
+    for (int b = 0; b < 8; b++) begin
+      string what = $sformatf("ALARM_MASK bit %0d upset", b);
+      write_reg(AddrAlarmMask, 8'hFF, 1'b1);
+      model_config.alarm_mask = 8'hFF;
+      @(negedge clk);
+      u_regfile.guarded_q.alarm_mask[b] = !u_regfile.guarded_q.alarm_mask[b];
+      expect_config_error(1'b1, what);
+      @(negedge clk);
+      count(AddrConfigParity, 1);
+      model_status[5] = 1'b1;
+      check(alarm, {what, ": alarm"});
+
+      write_reg(AddrStatus, 8'h20, 1'b1);
+      model_status[5] = 1'b0;
+      @(negedge clk);
+      check(!alarm, {what, ": no alarm with STATUS clear"});
+      s = '0;
+      s.input_error = 1'b1;
+      pulse(s);
+      @(negedge clk);
+      check(alarm, {what, ": alarm from INPUT_ERROR"});
+
+      write_reg(AddrAlarmMask, 8'hFF, 1'b1);
+      expect_config_error(1'b0, {what, ": rewritten"});
+      check(!alarm, {what, ": masked again after the rewrite"});
+      write_reg(AddrStatus, 8'hFF, 1'b1);
+      model_status = '0;
+    end
+
+    write_reg(AddrAlarmMask, 8'h00, 1'b1);
+    model_config.alarm_mask = 8'h00;
+    check_config("alarm mask after the upsets");
+    expect_reg(AddrStatus, 8'h00, "STATUS after the mask upsets");
+    check_counters("alarm mask upsets");
+  endtask
+
   // A reset in the ACK of a byte releases SDA at once, and the staged byte of
   // the cut transfer is lost. A START in the first cycle after reset is taken.
   task automatic test_reset_cut();
@@ -1236,6 +1279,7 @@ module tb_i2c;
     test_clear();
     test_status_alarm();
     test_config_parity();
+    test_alarm_mask_parity();
     test_roads();
     test_param();
     test_glitches();
