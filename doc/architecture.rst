@@ -403,3 +403,23 @@ parity bit and held until the road builder takes it between scans.
 ALARM_MASK fails its parity, a mask of zero is used, because an upset of the mask
 could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
 A read of ALARM_MASK still returns the stored value.
+
+Only the voted ENABLE and THRESHOLD copies and the gate latches see every clock
+edge in idle. The other registers sit behind the clock gates of the following
+table and keep their enables in their own blocks. Every gate also opens while
+the reset is asserted.
+
+===============================  =======================================  ============================================
+Gate                             Registers                                Opened by
+===============================  =======================================  ============================================
+``u_clock_gate_counter``         one counter, 56 instances                its increment, the registered CLEAR
+``u_clock_gate_status``          registered status pulses                 a change of the status input
+``u_clock_gate_config``          parity-guarded fields, parity bits       an accepted write of a guarded field
+``u_clock_gate_stage``           staged ORBIT, CRC and road bytes         an accepted write of a staged byte
+``u_clock_gate_error``           configuration error, its rise, STATUS    a change of the error, its rise, a STATUS bit
+                                                                          set or a STATUS write
+``u_clock_gate_access``          response, counter high-byte latch,       a request, a response, a pending parameter
+                                 parameter request, road write, RELOAD,   request or answer, a pending road write,
+                                 CLEAR                                    RELOAD or CLEAR
+===============================  =======================================  ============================================
+

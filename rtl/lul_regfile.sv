@@ -125,11 +125,21 @@ module lul_regfile
   // The clear takes the same stage, so it still meets the increments of its
   // own cycle at the counters.
   lul_status_t unit_status_q;
+  logic        access_clk;
   logic        counter_clear;
   logic        counter_clear_q;
   logic        config_rise_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic status_clk;
+
+  lul_clock_gate u_clock_gate_status (
+      .clk_i        (clk_i),
+      .enable_i     ((status_i != unit_status_q) || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (status_clk)
+  );
+
+  always_ff @(posedge status_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_status_q <= '0;
     end else if (status_i != unit_status_q) begin
@@ -137,7 +147,7 @@ module lul_regfile
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_clear_q <= 1'b0;
     end else if (counter_clear || counter_clear_q) begin
@@ -147,7 +157,7 @@ module lul_regfile
 
   lul_ingest_events_t ingest;
   increment_t         count_increment[Counters];
-  count_t             count_q        [Counters];
+  count_t             count          [Counters];
 
   assign ingest = unit_status_q.ingest;
 
@@ -183,21 +193,30 @@ module lul_regfile
     count_increment[CounterConfigPar]   = increment_t'(config_rise_q);
   end
 
-  // A clear wins over an increment in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Counters; i++) begin
-        count_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < Counters; i++) begin
-        if (counter_clear_q) begin
-          count_q[i] <= '0;
-        end else if (count_increment[i] != '0) begin
-          count_q[i] <= saturate(count_q[i], count_increment[i]);
-        end
+  // Each counter has its own gate, opened by its increment or the clear. A
+  // clear wins over an increment in the same cycle.
+  for (genvar i = 0; i < Counters; i++) begin : g_counter
+    logic   counter_clk;
+    count_t count_q;
+
+    lul_clock_gate u_clock_gate_counter (
+        .clk_i        (clk_i),
+        .enable_i     (counter_clear_q || (count_increment[i] != '0) || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (counter_clk)
+    );
+
+    always_ff @(posedge counter_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else if (counter_clear_q) begin
+        count_q <= '0;
+      end else if (count_increment[i] != '0) begin
+        count_q <= saturate(count_q, count_increment[i]);
       end
     end
+
+    assign count[i] = count_q;
   end
 
   // ==========================================================================
@@ -230,7 +249,7 @@ module lul_regfile
   always_comb begin
     count_selected = '0;
     for (int i = 0; i < Counters; i++) begin
-      if (counter_index == index_t'(i)) count_selected = count_q[i];
+      if (counter_index == index_t'(i)) count_selected = count[i];
     end
   end
 
@@ -489,13 +508,25 @@ module lul_regfile
       .q_o      (voted_q)
   );
 
+  logic config_load;
+  logic config_clk;
+
+  assign config_load = write_accept && (|field_load);
+
+  lul_clock_gate u_clock_gate_config (
+      .clk_i        (clk_i),
+      .enable_i     (config_load || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (config_clk)
+  );
+
   // A write stores the parity of its own field only, so the parity error of
   // another field stays until that field is written again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge config_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       guarded_q <= GuardedReset;
       parity_q  <= field_parity(GuardedReset);
-    end else if (write_accept && (|field_load)) begin
+    end else if (config_load) begin
       guarded_q <= guarded_d;
       parity_q  <= (parity_q & ~field_load) | (field_parity(guarded_d) & field_load);
     end
@@ -514,8 +545,18 @@ module lul_regfile
     config_o.scrub_interval = guarded_q.scrub_interval;
   end
 
-  // staged low bytes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // staged bytes
+  logic stage_clk;
+
+  lul_clock_gate u_clock_gate_stage (
+      .clk_i        (clk_i),
+      .enable_i     ((write_accept && (orbit_stage_load || crc_stage_load || (|road_stage_load)))
+                     || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       orbit_stage_q <= GuardedReset.orbit_length[7:0];
     end else if (write_accept && orbit_stage_load) begin
@@ -523,7 +564,7 @@ module lul_regfile
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge stage_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_stage_q <= GuardedReset.crc_expected[7:0];
     end else if (write_accept && crc_stage_load) begin
@@ -533,7 +574,7 @@ module lul_regfile
 
   logic reload_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       reload_q <= 1'b0;
     end else if (reload_q || (write_accept && reload_request)) begin
@@ -552,11 +593,12 @@ module lul_regfile
   field_mask_t parity_fail;
   logic        config_error_d;
   logic        config_error_q;
+  logic        error_clk;
 
   assign parity_fail    = field_parity(guarded_q) ^ parity_q;
   assign config_error_d = (|parity_fail) | status_i.road_error;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge error_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       config_error_q <= 1'b0;
       config_rise_q  <= 1'b0;
@@ -592,8 +634,17 @@ module lul_regfile
 
   assign status_clear = (write_accept && status_write) ? wdata : '0;
 
+  // The error flag and STATUS share one gate.
+  lul_clock_gate u_clock_gate_error (
+      .clk_i        (clk_i),
+      .enable_i     ((config_error_d != config_error_q) || config_rise_q || (|status_set)
+                     || (|status_clear) || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (error_clk)
+  );
+
   // A bit set in the cycle it is written as one stays set.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge error_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
     end else if ((|status_set) || (|status_clear)) begin
@@ -619,7 +670,7 @@ module lul_regfile
   assign latch_take = request_read & counter_access & address[0] & latch_valid_q
                     & (latch_index_q == counter_index);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       latch_valid_q <= 1'b0;
       latch_index_q <= '0;
@@ -637,7 +688,7 @@ module lul_regfile
   // Road table staging
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge stage_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       road_base_q       <= '0;
       road_slope_q      <= '0;
@@ -662,7 +713,7 @@ module lul_regfile
 
   // The entry is held until the road builder takes it between scans. A second
   // commit before that is refused.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       road_write_q <= '0;
     end else if (write_accept && road_commit) begin
@@ -681,12 +732,12 @@ module lul_regfile
   // ==========================================================================
 
   param_req_t param_req_q;
-  logic           param_wait_q;
-  logic           param_start;
+  logic       param_wait_q;
+  logic       param_start;
 
   assign param_start = reg_req_i.valid & param_access;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       param_req_q <= '0;
     end else if (param_start) begin
@@ -699,7 +750,7 @@ module lul_regfile
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       param_wait_q <= 1'b0;
     end else if (param_start || param_rsp_i.valid) begin
@@ -714,13 +765,13 @@ module lul_regfile
   // ==========================================================================
 
   reg_rsp_t reg_rsp_q;
-  logic         local_done;
-  logic         param_done;
+  logic     local_done;
+  logic     param_done;
 
   assign local_done = reg_req_i.valid & ~param_access;
   assign param_done = param_wait_q & param_rsp_i.valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge access_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_q <= '0;
     end else if (local_done) begin
@@ -737,6 +788,16 @@ module lul_regfile
   end
 
   assign reg_rsp_o = reg_rsp_q;
+
+  // Access registers load only during a request or in the cycles that finish
+  // it, and a pending road write keeps the gate open until it is taken.
+  lul_clock_gate u_clock_gate_access (
+      .clk_i        (clk_i),
+      .enable_i     (reg_req_i.valid || reg_rsp_q.valid || param_req_q.valid || param_rsp_i.valid
+                     || road_write_q.valid || reload_q || counter_clear_q || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (access_clk)
+  );
 
   // ==========================================================================
   // Assertions
