@@ -373,6 +373,13 @@ register file has answered, which it does within four cycles, so the answer neve
 adds a wait. The target keeps no state across a reset, and a byte reaches the
 register file only when all eight bits are in.
 
+The synchronizers, the filters, the edge registers and the START and STOP
+detector run on the free clock. The byte engine, the pointer, the request and
+the transmit byte sit behind ``u_clock_gate_engine``, which opens on START, STOP,
+a filtered SCL edge, a request or a response. The SDA driver sits behind
+``u_clock_gate_driver``, which opens on START, STOP, a falling SCL edge or a
+pending drive. Outside a transfer both gates are closed.
+
 5.2 Register file
 -----------------
 

@@ -167,11 +167,22 @@ module lul_i2c_target
 
   logic                byte_done;
   logic                address_match;
+  logic                engine_clk;
 
   assign byte_done     = scl_fall && (bit_q == 4'd8);
   assign address_match = (shift_q[7:1] == {AddressHigh, address_sel_i});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Between SCL edges the engine waits only for the register file, so its gate
+  // opens on a condition, an edge, a request or a response.
+  lul_clock_gate u_clock_gate_engine (
+      .clk_i        (clk_i),
+      .enable_i     (start_cond || stop_cond || scl_rise || scl_fall || reg_req_q.valid
+                     || reg_rsp_i.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (engine_clk)
+  );
+
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= StateIdle;
       phase_q          <= PhasePointerHigh;
@@ -271,7 +282,7 @@ module lul_i2c_target
   end
 
   // read data from the register file
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       transmit_q <= '0;
     end else if (reg_rsp_i.valid && wait_q && read_q) begin
@@ -279,7 +290,7 @@ module lul_i2c_target
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge engine_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= 1'b0;
     end else if (reg_req_q.valid || reg_rsp_i.valid) begin
@@ -300,6 +311,7 @@ module lul_i2c_target
   logic                oe_q;
   logic                oe_next;
   logic                hold_done;
+  logic                driver_clk;
 
   always_comb begin
     unique case (state_q)
@@ -311,7 +323,14 @@ module lul_i2c_target
 
   assign hold_done = (hold_q == HoldBits'(HoldCycles - 1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lul_clock_gate u_clock_gate_driver (
+      .clk_i        (clk_i),
+      .enable_i     (start_cond || stop_cond || scl_fall || drive_pending_q || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (driver_clk)
+  );
+
+  always_ff @(posedge driver_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       drive_pending_q <= 1'b0;
       hold_q          <= '0;
