@@ -309,10 +309,29 @@ write port, so a write-back waits for a cycle in which the host writes no other
 word, and the next read waits with it. A host write to the same word in the read
 cycle or in the write-back cycle drops the write-back, because the host merged its
 byte into data that its own decoder had corrected. The read and write addresses,
-the pending flag and the timer are held in ``lul_tmr_reg``. The corrected word is
+the pending flag are held in one ``lul_tmr_reg`` and the timer in another, so
+only the timer loads every cycle while the scrubber waits. The corrected word is
 held as a code word, so an upset of that register writes back a single-bit error
 that the next pass corrects, never a different valid word. SCRUB_CORRECTED
 counts at the read, also when the write-back is dropped.
+
+Besides the two bank gates, the store has the clock gates of the following
+table. Each gated register keeps its enable in its own block, so an extra edge
+from an upset gate latch reloads the value it holds. The gates with an
+asynchronous reset behind them also open while the reset is asserted. The pulse
+gate opens on the fetch valid instead of the fetch decoder outputs, to keep the
+SECDED decode off the enable path.
+
+==========================  ==============================================  ==========================================
+Gate                        Registers                                       Opened by
+==========================  ==============================================  ==========================================
+``u_clock_gate_port``       port result, host byte and response registers   host request, check read, port result
+                                                                            valid, host response valid
+``u_clock_gate_crc``        CRC, expected CRC, double-error flag            reload request, check result
+``u_clock_gate_scrub``      corrected code word                             scrubber read
+``u_clock_gate_pulse``      reload, fetch and scrubber status pulses        any pulse, reload request, check result,
+                                                                            fetch valid, scrubber read
+==========================  ==============================================  ==========================================
 
 3.5 Output
 ----------

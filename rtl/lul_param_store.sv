@@ -152,7 +152,19 @@ module lul_param_store
   logic       [DataBits-1:0] port_data_q;
   logic                      port_double_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The word port and the host byte access share one gate, which stays open
+  // until the host response has ended.
+  param_rsp_t host_rsp_q;
+  logic       port_clk;
+
+  lul_clock_gate u_clock_gate_port (
+      .clk_i        (clk_i),
+      .enable_i     ((|port_request) || port_valid_q || host_rsp_q.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (port_clk)
+  );
+
+  always_ff @(posedge port_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
       port_owner_q <= 1'b0;
@@ -162,7 +174,7 @@ module lul_param_store
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge port_clk) begin
     if (|port_request) begin
       port_word_q   <= port_word;
       port_data_q   <= port_data;
@@ -186,7 +198,7 @@ module lul_param_store
   logic [ByteWidth-1:0] host_byte_q;
   logic [          7:0] host_wdata_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge port_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       host_write_q  <= 1'b0;
       host_refuse_q <= 1'b0;
@@ -224,10 +236,9 @@ module lul_param_store
       .code_o(host_code)
   );
 
-  param_rsp_t host_rsp_q;
-  logic       write_refused_q;
+  logic write_refused_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge port_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       host_rsp_q      <= '0;
       write_refused_q <= 1'b0;
@@ -255,9 +266,20 @@ module lul_param_store
     word_addr_t write_word;
   } scrub_state_t;
 
-  scrub_state_t scrub_q;
-  scrub_state_t scrub_d;
-  logic         scrub_load;
+  // The interval timer and the read and write-back position are voted apart,
+  // so that only the timer loads every cycle while the scrubber waits.
+  localparam int unsigned PositionWidth = $bits(scrub_state_t) - 8;
+
+  typedef logic [PositionWidth-1:0] scrub_position_t;
+
+  scrub_state_t    scrub_q;
+  scrub_state_t    scrub_d;
+  logic [     7:0] scrub_timer;
+  scrub_position_t scrub_position;
+  logic            timer_load;
+  logic            position_load;
+
+  assign scrub_q = {scrub_timer, scrub_position};
 
   // own multiplexer, decoder and encoder, read every cycle
   code_t                scrub_code;
@@ -337,26 +359,47 @@ module lul_param_store
     end
   end
 
-  assign scrub_load = scrub_on | scrub_q.pending | (scrub_q.timer != '0);
+  assign timer_load    = scrub_on | (scrub_q.timer != '0);
+  assign position_load = scrub_read | scrub_q.pending;
 
   lul_tmr_reg #(
-      .T         (scrub_state_t),
+      .T         (logic [7:0]),
       .ResetValue('0)
-  ) u_scrub_state (
+  ) u_scrub_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (scrub_load),
+      .enable_i (timer_load),
       .refresh_i(refresh_i),
-      .d_i      (scrub_d),
-      .q_o      (scrub_q)
+      .d_i      (scrub_d.timer),
+      .q_o      (scrub_timer)
+  );
+
+  lul_tmr_reg #(
+      .T         (scrub_position_t),
+      .ResetValue('0)
+  ) u_scrub_position (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (position_load),
+      .refresh_i(refresh_i),
+      .d_i      (scrub_d[PositionWidth-1:0]),
+      .q_o      (scrub_position)
   );
 
   // The corrected word is held as a code word, so an upset of this register
   // writes back a single-bit error that the next read corrects, never a
   // different valid word. Its address is held in the voted state.
   code_t scrub_code_q;
+  logic  scrub_clk;
 
-  always_ff @(posedge clk_i) begin
+  lul_clock_gate u_clock_gate_scrub (
+      .clk_i        (clk_i),
+      .enable_i     (scrub_read),
+      .test_enable_i(1'b0),
+      .clk_o        (scrub_clk)
+  );
+
+  always_ff @(posedge scrub_clk) begin
     if (scrub_read && scrub_single) scrub_code_q <= scrub_corrected;
   end
 
@@ -473,7 +516,16 @@ module lul_param_store
 
   // The CRC, its expected value and the error flag are plain flops. An upset
   // there can only fail a check, which the host repeats.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic crc_clk;
+
+  lul_clock_gate u_clock_gate_crc (
+      .clk_i        (clk_i),
+      .enable_i     (reload_i || check_result || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (crc_clk)
+  );
+
+  always_ff @(posedge crc_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_expected_q <= '0;
     end else if (reload_start) begin
@@ -482,7 +534,7 @@ module lul_param_store
   end
 
   // A double-bit error in a checked word fails the reload, whatever the CRC.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge crc_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q          <= CrcInitial;
       check_double_q <= 1'b0;
@@ -547,19 +599,34 @@ module lul_param_store
   logic fetch_double_q;
   logic fetch_single_any;
   logic fetch_double_any;
+  logic fetch_valid_any;
   logic scrub_corrected_q;
   logic scrub_double_q;
+  logic pulse_clk;
 
   always_comb begin
     fetch_single_any = 1'b0;
     fetch_double_any = 1'b0;
+    fetch_valid_any  = 1'b0;
     for (int c = 0; c < Copies; c++) begin
       fetch_single_any |= fetch_o[c].corrected;
       fetch_double_any |= fetch_o[c].error;
+      fetch_valid_any  |= fetch_i[c].valid;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The gate is opened by the fetch valid rather than the decoder outputs,
+  // to keep the SECDED decode off the enable path.
+  lul_clock_gate u_clock_gate_pulse (
+      .clk_i        (clk_i),
+      .enable_i     (reload_done_q || reload_failed_q || reload_i || check_result || fetch_valid_any
+                     || fetch_single_q || fetch_double_q || scrub_corrected_q || scrub_double_q
+                     || scrub_read || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (pulse_clk)
+  );
+
+  always_ff @(posedge pulse_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       reload_done_q   <= 1'b0;
       reload_failed_q <= 1'b0;
@@ -569,7 +636,7 @@ module lul_param_store
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pulse_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_single_q <= 1'b0;
       fetch_double_q <= 1'b0;
@@ -580,7 +647,7 @@ module lul_param_store
   end
 
   // counted at the read, also when the write-back is dropped later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pulse_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_corrected_q <= 1'b0;
       scrub_double_q    <= 1'b0;
