@@ -345,7 +345,11 @@ in the cycle the word is queued. The head word is decoded at the port. A correct
 error sets its corrected flag, an uncorrectable one its uncorrectable flag, and
 the parity bit is formed again. The read and write pointers, each with a wrap bit,
 and the sticky loss flag are held in one ``lul_tmr_reg`` of 7 bits, and the
-registered loss pulse in another of 1 bit.
+registered loss pulse in another of 1 bit, which loads while the pulse or its
+registered value is high. Every queue entry has its own clock gate
+(``g_entry[e].u_clock_gate_entry``), opened by a push to that entry, and keeps
+its hold multiplexer, so that an extra edge from an upset gate latch reloads the
+entry's own code word rather than the word being pushed.
 
 4. Reset, clocks and protection
 ===============================

@@ -8,3 +8,5 @@ lint_off -rule SYNCASYNCNET -file "*/lul_ingest_layer.sv" -lines 10
 lint_off -rule MULTIDRIVEN -file "*/lul_param_store.sv" -match "*bank_q*"
 // Each TMR copy is written by its own block on its own gated clock.
 lint_off -rule MULTIDRIVEN -file "*/lul_tmr_reg.sv" -match "*copy_q*"
+// Each output queue entry is written by its own block on its own gated clock.
+lint_off -rule MULTIDRIVEN -file "*/lul_output.sv" -match "*storage_q*"

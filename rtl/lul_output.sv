@@ -80,7 +80,7 @@ module lul_output
   ) u_loss (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (1'b1),
+      .enable_i (loss_i || loss_pending),
       .refresh_i(refresh_i),
       .d_i      (loss_i),
       .q_o      (loss_pending)
@@ -146,8 +146,25 @@ module lul_output
   // Queue
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
-    if (push) storage_q[index_t'(control_q.write_ptr)] <= push_code;
+  // Every entry has its own gate, opened by a push to it, and keeps its hold
+  // multiplexer so that an extra edge from an upset gate latch reloads the
+  // entry's own word instead of the word being pushed.
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic entry_write;
+    logic entry_clk;
+
+    assign entry_write = push && (index_t'(control_q.write_ptr) == index_t'(e));
+
+    lul_clock_gate u_clock_gate_entry (
+        .clk_i        (clk_i),
+        .enable_i     (entry_write),
+        .test_enable_i(1'b0),
+        .clk_o        (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (entry_write) storage_q[e] <= push_code;
+    end
   end
 
   assign head_code = storage_q[index_t'(control_q.read_ptr)];
