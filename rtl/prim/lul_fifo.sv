@@ -22,12 +22,13 @@ module lul_fifo #(
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
-  T                      storage_q   [Depth];
+  T                      storage     [Depth];
   logic [  PtrWidth-1:0] write_ptr_q;
   logic [  PtrWidth-1:0] read_ptr_q;
   logic [CountWidth-1:0] count_q;
   logic                  push;
   logic                  pop;
+  logic                  pointer_clk;
 
   // ==========================================================================
   // Handshake
@@ -40,21 +41,47 @@ module lul_fifo #(
   assign full_o  = (count_q == FullCount);
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign data_o  = storage_q[read_ptr_q];
+  assign data_o  = storage[read_ptr_q];
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
-    if (push) storage_q[write_ptr_q] <= data_i;
+  // Each entry has its own gate and keeps its hold multiplexer, so an extra
+  // edge from an upset gate latch reloads the entry with its own value.
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic entry_write;
+    logic entry_clk;
+    T     storage_q;
+
+    assign entry_write = push && (write_ptr_q == PtrWidth'(e));
+
+    lul_clock_gate u_clock_gate_entry (
+        .clk_i        (clk_i),
+        .enable_i     (entry_write),
+        .test_enable_i(1'b0),
+        .clk_o        (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (entry_write) storage_q <= data_i;
+    end
+
+    assign storage[e] = storage_q;
   end
 
   // ==========================================================================
   // Pointers and count
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lul_clock_gate u_clock_gate_pointer (
+      .clk_i        (clk_i),
+      .enable_i     (push || pop || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (pointer_clk)
+  );
+
+  always_ff @(posedge pointer_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
     end else if (push) begin
@@ -62,7 +89,7 @@ module lul_fifo #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pointer_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr_q <= '0;
     end else if (pop) begin
@@ -70,7 +97,7 @@ module lul_fifo #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pointer_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
     end else if (push != pop) begin
