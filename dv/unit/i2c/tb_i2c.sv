@@ -1047,6 +1047,59 @@ module tb_i2c;
     check_counters("alarm mask upsets");
   endtask
 
+  // gate latches of the idle check, sampled at the rising edge they pass or stop
+  logic [55:0] counter_gate_open;
+
+  for (genvar i = 0; i < 56; i++) begin : g_counter_gate
+    assign counter_gate_open[i] = u_regfile.g_counter[i].u_clock_gate_counter.enable_q;
+  end
+
+  function automatic int unsigned quiet_gates_open();
+    return int'(|counter_gate_open) + u_regfile.u_clock_gate_status.enable_q
+         + u_regfile.u_clock_gate_config.enable_q + u_regfile.u_clock_gate_stage.enable_q
+         + u_regfile.u_clock_gate_error.enable_q + u_regfile.u_clock_gate_access.enable_q
+         + u_target.u_clock_gate_engine.enable_q + u_target.u_clock_gate_driver.enable_q
+         + u_param_store.u_clock_gate_port.enable_q + u_param_store.u_clock_gate_crc.enable_q
+         + u_param_store.g_bank[0].u_bank_clock_gate.enable_q
+         + u_param_store.g_bank[1].u_bank_clock_gate.enable_q;
+  endfunction
+
+  // With the bus idle and SCRUB at its reset value, the only gates that open
+  // are the scrubber's, once an interval, and the TMR copies at the refresh.
+  task automatic test_idle_gates();
+    localparam int unsigned Cycles = 640;
+    logic [7:0]  scrub_before = model_config.scrub_interval;
+    int unsigned quiet_open = 0;
+    int unsigned scrub_open = 0;
+    int unsigned pulse_open = 0;
+    int unsigned voted_open = 0;
+
+    write_reg(AddrScrub, 8'd16, 1'b1);
+    model_config.scrub_interval = 8'd16;
+    repeat (40) @(negedge clk);
+
+    for (int c = 0; c < Cycles; c++) begin
+      @(posedge clk);
+      quiet_open += quiet_gates_open();
+      scrub_open += u_param_store.u_clock_gate_scrub.enable_q;
+      pulse_open += u_param_store.u_clock_gate_pulse.enable_q;
+      voted_open += u_regfile.u_voted.g_copy[0].u_clock_gate.enable_q;
+    end
+
+    check(quiet_open == 0, $sformatf("idle: %0d openings of gates that should stay closed",
+                                     quiet_open));
+    check(scrub_open >= Cycles / 16 - 1 && scrub_open <= Cycles / 16 + 1, $sformatf(
+          "idle: scrubber gate open %0d of %0d cycles", scrub_open, Cycles));
+    check(pulse_open <= 2 * (Cycles / 16 + 1), $sformatf(
+          "idle: status pulse gate open %0d of %0d cycles", pulse_open, Cycles));
+    check(voted_open >= Cycles / Cfg.refresh_period - 1
+          && voted_open <= Cycles / Cfg.refresh_period + 1, $sformatf(
+          "idle: ENABLE and THRESHOLD copy gate open %0d of %0d cycles", voted_open, Cycles));
+
+    write_reg(AddrScrub, scrub_before, 1'b1);
+    model_config.scrub_interval = scrub_before;
+  endtask
+
   // A reset in the ACK of a byte releases SDA at once, and the staged byte of
   // the cut transfer is lost. A START in the first cycle after reset is taken.
   task automatic test_reset_cut();
@@ -1282,6 +1335,7 @@ module tb_i2c;
     test_alarm_mask_parity();
     test_roads();
     test_param();
+    test_idle_gates();
     test_glitches();
     test_speed(TimingFast, 250.0, 8'd40, "400 kHz");
     test_speed(TimingStandard, 0.0, 8'd100, "100 kHz");
