@@ -99,13 +99,17 @@ the span reaches ORBIT - 8 and N does not close normally, N is closed without an
 event, one crossing a cycle. The span therefore never exceeds ORBIT - 8, and hits
 of the next orbit never alias onto a pending crossing. The road builder takes an
 event whenever one of its two event buffers is free, and the candidate pool never
-holds it, because a candidate that finds the pool full is dropped. The longest
-single stall is the write-out of an event in which all 64 roads pass, 8 cycles a
-road or about 260 crossings. With the FIFOs full at every crossing the closed
-pointer settles about 8 such stalls, some 2,050 crossings, behind the counter. The
-default orbit of 3564 crossings is therefore never lapped, while an orbit shorter
-than about 2,060 crossings can be. These figures come from the road builder's RTL
-and have not been measured.
+holds it, because a candidate that finds the pool full is dropped.
+
+Under full traffic (every layer hit at every crossing, all 64 roads passing) an
+orbit shorter than about 2,190 crossings laps, and the default orbit of 3564
+crossings never does. The write-out of such an event takes 64 roads at 8 cycles,
+so a layer pops once every 512 cycles (256 crossings), and the head of a full
+8-hit FIFO is 8 x 256 = 2,048 crossings old when its crossing is due. The close
+then waits some 260 cycles (130 crossings) for the second event buffer to be
+freed, so the span peaks near 2,180 and reaches ORBIT - 8 below an orbit of about
+2,190. These figures are derived from the road builder's RTL and have not been
+measured.
 
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its
