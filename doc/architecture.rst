@@ -114,7 +114,10 @@ measured.
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its
 FIFOs, counts the flushed hits as drops and restarts the closed pointer at
-ORBIT - 1, so hits of the new orbit are closed without delay.
+ORBIT - 1, so hits of the new orbit are closed without delay. The flush also
+blocks a normal or lapped close in its own cycle. Every hit it removes, an
+uncorrectable head included, then leaves through the drain with a flush pulse
+and is counted in FLUSH alone, and LAPPED does not move.
 
 2.2 Road builder
 ----------------

@@ -253,8 +253,9 @@ module lul_ingest #(
   assign drop_event = !config_i.enable || (hit_count < min_hits);
 
   // A close waits while any FIFO still drains a flush, because the drained
-  // entries hide the heads that belong to the crossing.
-  assign close = due && !(|draining) && (event_ready_i || drop_event);
+  // entries hide the heads that belong to the crossing. A flush in the cycle
+  // of a close wins, so every hit it removes is counted as flushed alone.
+  assign close = due && !(|draining) && (event_ready_i || drop_event) && !flush;
 
   assign event_valid_o = close && !drop_event;
   assign event_o = '{crossing: open_q, mask: hit_valid, hits: hits};
@@ -269,7 +270,7 @@ module lul_ingest #(
   crossing_t lap_distance;
 
   assign lap_distance    = orbit - crossing_t'(8);
-  assign lap             = (span_q >= lap_distance) && !close && !(|draining);
+  assign lap             = (span_q >= lap_distance) && !close && !(|draining) && !flush;
   assign events_o.lapped = lap;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
@@ -308,6 +309,11 @@ module lul_ingest #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o && !flush |=> !event_valid_o || (event_o.crossing != offered_q))
   else $error("lul_ingest: crossing offered twice");
+
+  a_flush_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |->
+      !event_valid_o && !lap && !(|events_o.discard) && !(|events_o.ecc_error))
+  else $error("lul_ingest: close or head drop in a flush cycle");
 
   crossing_t span_check;
 

@@ -163,6 +163,45 @@ module tb_ingest;
   endtask
 
   // ==========================================================================
+  // Hit balance per layer
+  // ==========================================================================
+
+  // The hits of a layer that arrive or are held, and neither stay held nor
+  // leave in an event, make up the DROP_L increment of the cycle. It must
+  // equal the sum of the layer's reason pulses, so no hit is lost uncounted
+  // or counted twice. The occupancy is read from the design, and the
+  // comparison runs from the second cycle after reset.
+  for (genvar l = 0; l < Layers; l++) begin : g_balance
+    int  held_before;
+    int  arrived;
+    int  to_event;
+    int  reasons;
+    bit  armed;
+    int  dropped;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        armed <= 1'b0;
+      end else begin
+        if (armed) begin
+          dropped = held_before + arrived - to_event - int'(dut.g_layer[l].u_layer.count);
+          if (dropped != reasons) begin
+            fail($sformatf("cycle %0d: layer %0d dropped %0d hits with %0d reason pulses",
+                           cycle_count - 1, l, dropped, reasons));
+          end
+        end
+        held_before <= int'(dut.g_layer[l].u_layer.count);
+        arrived     <= int'(layer_valid[l]);
+        to_event    <= int'(dut.close && dut.hit_valid[l]);
+        reasons     <= int'(events.late[l]) + int'(events.order[l]) +
+            int'(events.overflow[l]) + int'(events.discard[l]) + int'(events.flush[l]) +
+            int'(events.ecc_error[l]);
+        armed       <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Model
   // ==========================================================================
 
@@ -205,6 +244,12 @@ module tb_ingest;
     return result;
   endfunction
 
+  // out-of-phase bunch reset or orbit change in this cycle
+  function automatic bit model_flush();
+    bit restart = m_started && (int'(cfg.orbit_length) != m_orbit);
+    return restart || (bunch_reset && (m_counter != model_orbit() - 1));
+  endfunction
+
   // close decision of this cycle, no state change
   function automatic void model_close(bit ready_now, output bit close, output bit offer,
                                       output bit lap);
@@ -213,19 +258,26 @@ module tb_ingest;
     int min_hits = (cfg.min_hits == 0) ? 1 : int'(cfg.min_hits);
     int span = distance(open, m_counter, model_orbit());
     int count = 0;
-    bit due, drop;
+    bit due, drop, flush;
     for (int l = 0; l < Layers; l++) count += head_matches(l, open);
     due   = span >= window;
     drop  = !cfg.enable || (count < min_hits);
-    close = due && !model_draining() && (ready_now || drop);
+    flush = model_flush();
+    close = due && !model_draining() && (ready_now || drop) && !flush;
     offer = close && !drop;
-    lap   = !close && !model_draining() && (span >= model_orbit() - 8);
+    lap   = !close && !model_draining() && (span >= model_orbit() - 8) && !flush;
   endfunction
 
   function automatic bit close_now();
     bit close, offer, lap;
     model_close(ready, close, offer, lap);
     return close;
+  endfunction
+
+  function automatic bit lap_now();
+    bit close, offer, lap;
+    model_close(ready, close, offer, lap);
+    return lap;
   endfunction
 
   function automatic void model_reset();
@@ -241,8 +293,7 @@ module tb_ingest;
     int orbit = model_orbit();
     int open = model_open();
     int closed;
-    bit restart = m_started && (int'(cfg.orbit_length) != m_orbit);
-    bit flush;
+    bit flush = model_flush();
     bit close, offer, lap;
     entry_t head;
 
@@ -313,7 +364,6 @@ module tb_ingest;
                  exp_events.flush, exp_events.ecc_error};
 
     // flush
-    flush = restart || (bunch_reset && (m_counter != orbit - 1));
     if (flush) begin
       for (int l = 0; l < Layers; l++) begin
         for (int i = 0; i < m_fifo[l].size(); i++) m_fifo[l][i].flushed = 1'b1;
@@ -321,7 +371,7 @@ module tb_ingest;
     end
 
     // counter
-    if (bunch_reset || restart) begin
+    if (bunch_reset || (m_started && (int'(cfg.orbit_length) != m_orbit))) begin
       m_counter = 0;
       m_phase   = 0;
     end else begin
@@ -876,6 +926,86 @@ module tb_ingest;
     end_test();
   endtask
 
+  // An out-of-phase bunch reset in the cycle of a normal close. Crossing 40
+  // is not closed, and every held hit is flushed, the uncorrectable head and
+  // a hit taken in the reset cycle included.
+  task automatic test_reset_at_close();
+    int guard = 0;
+    begin_test("out-of-phase bunch reset in the cycle of a close");
+    start(3564, 4, 1, 1);
+    run_to(40, 0);
+    drive_hit(0, 40);
+    drive_hit(2, 40);
+    drive_hit(EccLayer, 40);
+    step();
+    run_to(41, 0);
+    drive_hit(0, 41);
+    step();
+
+    // every close discards an uncorrectable head, so it turns bad once 39 closed
+    while (model_open() != 40 && guard < 20) begin
+      step();
+      guard++;
+    end
+    `LUL_FLIP(dut.g_layer[EccLayer].u_layer.head_code_q, HitCodeBits'(5) << 9)
+    m_fifo[EccLayer][0].error = Double;
+    while (!close_now() && guard < 20) begin
+      step();
+      guard++;
+    end
+    expect_true(close_now() && model_open() == 40, "crossing 40 does not come to close");
+    expect_true(m_counter != model_orbit() - 1, "reset would be in phase");
+    bunch_reset = 1'b1;
+    drive_hit(3, m_counter);
+    step();
+    steps(20);
+    expect_true(seen.size() == 0, "crossing 40 closed despite the reset");
+    expect_true(tally[Flush][0] == 2 && tally[Flush][2] == 1 && tally[Flush][EccLayer] == 1 &&
+                tally[Flush][3] == 1, "held hits not all flushed");
+    expect_true(total(Discard) == 0 && total(EccError) == 0 && total(Lapped) == 0,
+                "hit of the reset cycle counted under a second reason");
+    expect_true(drops() == 5, "unexpected drops");
+    end_test();
+  endtask
+
+  // The same in the cycle of a lapped close. Layer 0 fills its FIFO while
+  // the road builder stalls, so its head holds N when the lap comes.
+  task automatic test_reset_at_lap();
+    int guard = 0;
+    int held;
+    int overflow;
+    begin_test("out-of-phase bunch reset in the cycle of a lapped close");
+    start(40, 1, 1, 1);
+    run_to(3, 0);
+    ready = 1'b0;
+    drive_hit(EccLayer, 3);
+    while (!lap_now() && guard < 200) begin
+      if (m_phase == 0) drive_hit(0, m_counter);
+      step();
+      guard++;
+      if (guard == 20) begin
+        `LUL_FLIP(dut.g_layer[EccLayer].u_layer.head_code_q, HitCodeBits'(3) << 12)
+        m_fifo[EccLayer][0].error = Double;
+      end
+    end
+    expect_true(lap_now() && head_matches(0, model_open()), "no lap with a matching head");
+    expect_true(total(Lapped) == 0, "lapped before the reset");
+    expect_true(m_counter != model_orbit() - 1, "reset would be in phase");
+    held = m_fifo[0].size();
+    overflow = total(Overflow);
+    bunch_reset = 1'b1;
+    step();
+    ready = 1'b1;
+    steps(30);
+    expect_true(seen.size() == 0, "event offered after the reset");
+    expect_true(tally[Flush][0] == held && tally[Flush][EccLayer] == 1,
+                "held hits not all flushed");
+    expect_true(total(Discard) == 0 && total(EccError) == 0 && total(Lapped) == 0,
+                "lap counted beside the reset");
+    expect_true(drops() == overflow + held + 1, "unexpected drops");
+    end_test();
+  endtask
+
   task automatic test_orbit_change();
     begin_test("orbit length change while disabled");
     start(3564, 7, 1, 0);
@@ -984,6 +1114,8 @@ module tb_ingest;
     test_head_errors();
     test_impossible_head();
     test_lap();
+    test_reset_at_close();
+    test_reset_at_lap();
     test_orbit_change();
     test_random(37, 10, 80);
     test_random(24, 30, 60);
