@@ -65,7 +65,14 @@ of N only select, so neither a decoder nor the 8:1 read multiplexer lies on the
 close path. A head that turns uncorrectable while it waits leaves the event at
 once and is discarded at the next close. In the cycle in which the error appears
 it still counts towards MIN_HITS, because the decode would otherwise lengthen the
-close path. The refresh strobe recomputes both flags.
+close path.
+
+Both flags are held in the voted register ``u_head_flags`` of each layer (bit 0
+the match, bit 1 the uncorrectable flag), because an upset of the match would
+join a hit of another crossing to an event with good parity. They are recomputed
+in every cycle in which the layer holds a head or a hit arrives, and on the
+refresh strobe. Their load enable therefore has no term of the close, and a
+layer that is empty and receives no hit holds both flags at zero.
 
 Under the acceptance rules a head that does not hold N lies in (N, counter]. A
 head outside that range can only come from an upset, for example a multi-bit
@@ -81,6 +88,7 @@ table. The occupancy of a store is the difference of its pointers.
 State                                                  Bits   Held as
 =====================================================  =====  =============================
 head valid, read and write pointers, flush count       11     one voted register per layer
+head match and uncorrectable flags                     2      one voted register per layer
 crossing counter, phase                                13     two voted registers
 closed pointer, span                                   24     two voted registers
 orbit length in use, started                           13     one voted register

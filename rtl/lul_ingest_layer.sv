@@ -194,21 +194,31 @@ module lul_ingest_layer #(
   // The match of the head against N and its uncorrectable flag are kept
   // registered for the cycle ahead. Every candidate head is compared with
   // both values N can take, and the pop and the move of N only select, so
-  // the match count and the pop at a close start from flops. The refresh
-  // strobe recomputes both, which bounds the life of an upset in them.
-  logic match_q;
-  logic match_d;
-  logic double_q;
-  logic match_load;
-  logic head_stays;
-  logic head_open_d;
-  logic double_d;
-  logic hold_stay;
-  logic hold_move;
-  logic store_stay;
-  logic store_move;
-  logic bypass_stay;
-  logic bypass_move;
+  // the match count and the pop at a close start from flops.
+  //
+  // Both flags are voted, because an upset of the match would add a hit of
+  // another crossing to an event with good parity. They are recomputed in
+  // every cycle with a head or an arriving hit, so the enable has no term of
+  // the close. An empty layer without a hit holds zero in both.
+  typedef struct packed {
+    logic uncorrectable;
+    logic match;
+  } head_flags_t;
+
+  head_flags_t head_flags_q;
+  head_flags_t head_flags_d;
+  logic        head_flags_load;
+  logic        match_q;
+  logic        double_q;
+  logic        head_stays;
+  logic        head_open_d;
+  logic        double_d;
+  logic        hold_stay;
+  logic        hold_move;
+  logic        store_stay;
+  logic        store_move;
+  logic        bypass_stay;
+  logic        bypass_move;
 
   assign hold_stay   = (head_hit.crossing == open_i);
   assign hold_move   = (head_hit.crossing == open_next_i);
@@ -232,20 +242,25 @@ module lul_ingest_layer #(
     end
   end
 
-  assign double_d   = take_store ? store_double : head_stays && head_double;
-  assign match_d    = control_d.head_valid && !double_d && head_open_d;
-  assign match_load = head_load || valid_i || pop || open_move_i || refresh_i ||
-                      (head_valid && head_double);
+  assign double_d                   = take_store ? store_double : head_stays && head_double;
+  assign head_flags_d.match         = control_d.head_valid && !double_d && head_open_d;
+  assign head_flags_d.uncorrectable = control_d.head_valid && double_d;
+  assign head_flags_load            = head_valid || valid_i || refresh_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_q  <= 1'b0;
-      double_q <= 1'b0;
-    end else if (match_load) begin
-      match_q  <= match_d;
-      double_q <= control_d.head_valid && double_d;
-    end
-  end
+  lul_tmr_reg #(
+      .T         (head_flags_t),
+      .ResetValue(head_flags_t'('0))
+  ) u_head_flags (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (head_flags_load),
+      .refresh_i(refresh_i),
+      .d_i      (head_flags_d),
+      .q_o      (head_flags_q)
+  );
+
+  assign match_q  = head_flags_q.match;
+  assign double_q = head_flags_q.uncorrectable;
 
   // ==========================================================================
   // Window compares

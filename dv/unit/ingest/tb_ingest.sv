@@ -926,6 +926,45 @@ module tb_ingest;
     end_test();
   endtask
 
+  // One copy of the head flags is flipped in the cycle that closes crossing
+  // 50: the match of a head that holds 53, and the uncorrectable flag of a
+  // head that holds 50. The vote hides both, so event 50 is unchanged.
+  task automatic test_head_flag_upset();
+    logic [5:0] flags;
+    int guard = 0;
+    begin_test("upset of one copy of the head flags at a close");
+    start(3564, 7, 1, 1);
+    run_to(50, 0);
+    drive_hit(1, 50);
+    step();
+    run_to(53, 0);
+    drive_hit(EccLayer, 53);
+    step();
+    while (!(close_now() && model_open() == 50) && guard < 20) begin
+      step();
+      guard++;
+    end
+    expect_true(close_now() && model_open() == 50, "crossing 50 does not come to close");
+
+    // The flags load in every cycle with a head, so the copy check of the
+    // register would see the deposited copy at the next edge.
+    $assertkill(0, dut.g_layer[EccLayer].u_layer.u_head_flags, dut.g_layer[1].u_layer.u_head_flags);
+    flags = dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q ^ 6'b000001;
+    force dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q = flags;
+    #1 release dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q;
+    flags = dut.g_layer[1].u_layer.u_head_flags.copy_q ^ 6'b100000;
+    force dut.g_layer[1].u_layer.u_head_flags.copy_q = flags;
+    #1 release dut.g_layer[1].u_layer.u_head_flags.copy_q;
+    step();
+    step();
+    $asserton(0, dut.g_layer[EccLayer].u_layer.u_head_flags, dut.g_layer[1].u_layer.u_head_flags);
+    steps(20);
+    expect_true(seen.size() == 2 && seen_event(50, 1 << 1) && seen_event(53, 1 << EccLayer),
+                "events changed by one flag copy");
+    expect_true(drops() == 0, "unexpected drops");
+    end_test();
+  endtask
+
   // An out-of-phase bunch reset in the cycle of a normal close. Crossing 40
   // is not closed, and every held hit is flushed, the uncorrectable head and
   // a hit taken in the reset cycle included.
@@ -1114,6 +1153,7 @@ module tb_ingest;
     test_head_errors();
     test_impossible_head();
     test_lap();
+    test_head_flag_upset();
     test_reset_at_close();
     test_reset_at_lap();
     test_orbit_change();
