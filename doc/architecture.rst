@@ -127,6 +127,30 @@ blocks a normal or lapped close in its own cycle. Every hit it removes, an
 uncorrectable head included, then leaves through the drain with a flush pulse
 and is counted in FLUSH alone, and LAPPED does not move.
 
+The registers of a layer are clock-gated by the enables listed in the following
+table. Every gate is a ``lul_clock_gate`` of its own, and gates of registers
+with an asynchronous reset also open while the reset is low. The voted
+registers take the free clock and gate each copy inside ``lul_tmr_reg``.
+
+==================================  =====================================  ===========
+Registers                           Gate opens on                          Hold mux
+==================================  =====================================  ===========
+store entry k (8 per layer)         write of a hit behind the head to k    kept
+head register                       head load                              kept
+newest crossing                     valid input                            kept
+stale mark                          head valid or valid input              none
+control state, head flags           load or refresh, per copy              kept
+==================================  =====================================  ===========
+
+The newest crossing loads on the push, which waits for the close, so its gate
+opens on the valid input instead. The stale mark reloads its own next value on
+every edge and needs no hold. It is cleared in the cycle the last head leaves
+and in the cycle a hit arrives at an empty layer, so a new head never starts
+marked. While the block is enabled and receives no hits,
+every layer gate stays closed apart from the refresh of the voted registers, and
+only the crossing counter, its phase, the closed pointer and the span see an
+edge at every crossing.
+
 2.2 Road builder
 ----------------
 

@@ -64,7 +64,10 @@ module lul_ingest_layer #(
   control_t          control_d;
   logic              control_load;
 
+  // each entry is written by its own block on its own gated clock
+  // verilator lint_off MULTIDRIVEN
   code_t             storage_q    [Depth];
+  // verilator lint_on MULTIDRIVEN
   code_t             head_code_q;
   code_t             push_code;
   code_t             store_code;
@@ -116,14 +119,39 @@ module lul_ingest_layer #(
       .code_o(push_code)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (store_write) storage_q[control_q.write_ptr] <= push_code;
+  // Every entry and the head register sit behind their own gate and keep the
+  // hold multiplexer, so an extra edge from an upset gate latch reloads the
+  // word already held.
+  logic [Depth-1:0] entry_write;
+  logic [Depth-1:0] entry_clk;
+  logic             head_clk;
+
+  for (genvar k = 0; k < Depth; k++) begin : g_entry
+    assign entry_write[k] = store_write && (control_q.write_ptr == ptr_t'(k));
+
+    lul_clock_gate u_clock_gate_entry (
+        .clk_i        (clk_i),
+        .enable_i     (entry_write[k]),
+        .test_enable_i(1'b0),
+        .clk_o        (entry_clk[k])
+    );
+
+    always_ff @(posedge entry_clk[k]) begin
+      if (entry_write[k]) storage_q[k] <= push_code;
+    end
   end
 
   assign store_code = storage_q[control_q.read_ptr];
 
+  lul_clock_gate u_clock_gate_head (
+      .clk_i        (clk_i),
+      .enable_i     (head_load),
+      .test_enable_i(1'b0),
+      .clk_o        (head_clk)
+  );
+
   // A hit refused at an empty layer is loaded too, and stays invalid.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge head_clk) begin
     if (head_load) head_code_q <= take_store ? store_code : push_code;
   end
 
@@ -301,10 +329,21 @@ module lul_ingest_layer #(
 
   assign stale_d = head_stays && !open_move_i && !head_double && !match_q && !head_ahead;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The mark is cleared in the cycle the last head leaves and in the cycle a
+  // hit arrives at an empty layer, so it is zero whenever a new head starts.
+  logic stale_clk;
+
+  lul_clock_gate u_clock_gate_stale (
+      .clk_i        (clk_i),
+      .enable_i     (head_valid || valid_i || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (stale_clk)
+  );
+
+  always_ff @(posedge stale_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
-    end else if (stale_d != stale_q) begin
+    end else begin
       stale_q <= stale_d;
     end
   end
@@ -400,7 +439,17 @@ module lul_ingest_layer #(
   assign overflow_o = close_i ? overflow_close : overflow_hold;
   assign push = close_i ? push_close : push_hold;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The gate opens on the valid input, because the push waits for the close.
+  logic newest_clk;
+
+  lul_clock_gate u_clock_gate_newest (
+      .clk_i        (clk_i),
+      .enable_i     (valid_i || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (newest_clk)
+  );
+
+  always_ff @(posedge newest_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       newest_q <= '0;
     end else if (push) begin
