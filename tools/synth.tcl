@@ -131,7 +131,7 @@ foreach line [split [read $record] \n] {
     dict lappend tmr_gates [regsub {\[\d+\]$} $source ""] [list $bit $gate]
   }
   if {[regexp {bank_q\[|storage_q\[|copy_q\[} $source] && $gate ne ""
-      && ![string match *_clock_gate/u_cell $gate]} {
+      && ![regexp {[./]u_(\w+_)?clock_gate(_\w+)?/u_cell$} $gate]} {
     incr foreign_gates
   }
   if {$fate eq "merged"
