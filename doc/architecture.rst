@@ -146,10 +146,11 @@ The newest crossing loads on the push, which waits for the close, so its gate
 opens on the valid input instead. The stale mark reloads its own next value on
 every edge and needs no hold. It is cleared in the cycle the last head leaves
 and in the cycle a hit arrives at an empty layer, so a new head never starts
-marked. While the block is enabled and receives no hits,
-every layer gate stays closed apart from the refresh of the voted registers, and
-only the crossing counter, its phase, the closed pointer and the span see an
-edge at every crossing.
+marked.
+
+While the block is enabled and receives no hits, every layer gate stays closed
+apart from the refresh of the voted registers, and only the crossing counter,
+its phase, the closed pointer and the span see an edge at every crossing.
 
 2.2 Road builder
 ----------------
