@@ -65,7 +65,14 @@ of N only select, so neither a decoder nor the 8:1 read multiplexer lies on the
 close path. A head that turns uncorrectable while it waits leaves the event at
 once and is discarded at the next close. In the cycle in which the error appears
 it still counts towards MIN_HITS, because the decode would otherwise lengthen the
-close path. The refresh strobe recomputes both flags.
+close path.
+
+Both flags are held in the voted register ``u_head_flags`` of each layer (bit 0
+the match, bit 1 the uncorrectable flag), because an upset of the match would
+join a hit of another crossing to an event with good parity. They are recomputed
+in every cycle in which the layer holds a head or a hit arrives, and on the
+refresh strobe. Their load enable therefore has no term of the close, and a
+layer that is empty and receives no hit holds both flags at zero.
 
 Under the acceptance rules a head that does not hold N lies in (N, counter]. A
 head outside that range can only come from an upset, for example a multi-bit
@@ -81,6 +88,7 @@ table. The occupancy of a store is the difference of its pointers.
 State                                                  Bits   Held as
 =====================================================  =====  =============================
 head valid, read and write pointers, flush count       11     one voted register per layer
+head match and uncorrectable flags                     2      one voted register per layer
 crossing counter, phase                                13     two voted registers
 closed pointer, span                                   24     two voted registers
 orbit length in use, started                           13     one voted register
@@ -99,18 +107,50 @@ the span reaches ORBIT - 8 and N does not close normally, N is closed without an
 event, one crossing a cycle. The span therefore never exceeds ORBIT - 8, and hits
 of the next orbit never alias onto a pending crossing. The road builder takes an
 event whenever one of its two event buffers is free, and the candidate pool never
-holds it, because a candidate that finds the pool full is dropped. The longest
-single stall is the write-out of an event in which all 64 roads pass, 8 cycles a
-road or about 260 crossings. With the FIFOs full at every crossing the closed
-pointer settles about 8 such stalls, some 2,050 crossings, behind the counter. The
-default orbit of 3564 crossings is therefore never lapped, while an orbit shorter
-than about 2,060 crossings can be. These figures come from the road builder's RTL
-and have not been measured.
+holds it, because a candidate that finds the pool full is dropped.
+
+Under full traffic (every layer hit at every crossing, all 64 roads passing) an
+orbit shorter than about 2,190 crossings laps, and the default orbit of 3564
+crossings never does. The write-out of such an event takes 64 roads at 8 cycles,
+so a layer pops once every 512 cycles (256 crossings), and the head of a full
+8-hit FIFO is 8 x 256 = 2,048 crossings old when its crossing is due. The close
+then waits some 260 cycles (130 crossings) for the second event buffer to be
+freed, so the span peaks near 2,180 and reaches ORBIT - 8 below an orbit of about
+2,190. These figures are derived from the road builder's RTL and have not been
+measured.
 
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its
 FIFOs, counts the flushed hits as drops and restarts the closed pointer at
-ORBIT - 1, so hits of the new orbit are closed without delay.
+ORBIT - 1, so hits of the new orbit are closed without delay. The flush also
+blocks a normal or lapped close in its own cycle. Every hit it removes, an
+uncorrectable head included, then leaves through the drain with a flush pulse
+and is counted in FLUSH alone, and LAPPED does not move.
+
+The registers of a layer are clock-gated by the enables listed in the following
+table. Every gate is a ``lul_clock_gate`` of its own, and gates of registers
+with an asynchronous reset also open while the reset is low. The voted
+registers take the free clock and gate each copy inside ``lul_tmr_reg``.
+
+==================================  =====================================  ===========
+Registers                           Gate opens on                          Hold mux
+==================================  =====================================  ===========
+store entry k (8 per layer)         write of a hit behind the head to k    kept
+head register                       head load                              kept
+newest crossing                     valid input                            kept
+stale mark                          head valid or valid input              none
+control state, head flags           load or refresh, per copy              kept
+==================================  =====================================  ===========
+
+The newest crossing loads on the push, which waits for the close, so its gate
+opens on the valid input instead. The stale mark reloads its own next value on
+every edge and needs no hold. It is cleared in the cycle the last head leaves
+and in the cycle a hit arrives at an empty layer, so a new head never starts
+marked.
+
+While the block is enabled and receives no hits, every layer gate stays closed
+apart from the refresh of the voted registers, and only the crossing counter,
+its phase, the closed pointer and the span see an edge at every crossing.
 
 2.2 Road builder
 ----------------

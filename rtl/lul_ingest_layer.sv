@@ -64,7 +64,10 @@ module lul_ingest_layer #(
   control_t          control_d;
   logic              control_load;
 
+  // each entry is written by its own block on its own gated clock
+  // verilator lint_off MULTIDRIVEN
   code_t             storage_q    [Depth];
+  // verilator lint_on MULTIDRIVEN
   code_t             head_code_q;
   code_t             push_code;
   code_t             store_code;
@@ -116,14 +119,39 @@ module lul_ingest_layer #(
       .code_o(push_code)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (store_write) storage_q[control_q.write_ptr] <= push_code;
+  // Every entry and the head register sit behind their own gate and keep the
+  // hold multiplexer, so an extra edge from an upset gate latch reloads the
+  // word already held.
+  logic [Depth-1:0] entry_write;
+  logic [Depth-1:0] entry_clk;
+  logic             head_clk;
+
+  for (genvar k = 0; k < Depth; k++) begin : g_entry
+    assign entry_write[k] = store_write && (control_q.write_ptr == ptr_t'(k));
+
+    lul_clock_gate u_clock_gate_entry (
+        .clk_i        (clk_i),
+        .enable_i     (entry_write[k]),
+        .test_enable_i(1'b0),
+        .clk_o        (entry_clk[k])
+    );
+
+    always_ff @(posedge entry_clk[k]) begin
+      if (entry_write[k]) storage_q[k] <= push_code;
+    end
   end
 
   assign store_code = storage_q[control_q.read_ptr];
 
+  lul_clock_gate u_clock_gate_head (
+      .clk_i        (clk_i),
+      .enable_i     (head_load),
+      .test_enable_i(1'b0),
+      .clk_o        (head_clk)
+  );
+
   // A hit refused at an empty layer is loaded too, and stays invalid.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge head_clk) begin
     if (head_load) head_code_q <= take_store ? store_code : push_code;
   end
 
@@ -194,21 +222,31 @@ module lul_ingest_layer #(
   // The match of the head against N and its uncorrectable flag are kept
   // registered for the cycle ahead. Every candidate head is compared with
   // both values N can take, and the pop and the move of N only select, so
-  // the match count and the pop at a close start from flops. The refresh
-  // strobe recomputes both, which bounds the life of an upset in them.
-  logic match_q;
-  logic match_d;
-  logic double_q;
-  logic match_load;
-  logic head_stays;
-  logic head_open_d;
-  logic double_d;
-  logic hold_stay;
-  logic hold_move;
-  logic store_stay;
-  logic store_move;
-  logic bypass_stay;
-  logic bypass_move;
+  // the match count and the pop at a close start from flops.
+  //
+  // Both flags are voted, because an upset of the match would add a hit of
+  // another crossing to an event with good parity. They are recomputed in
+  // every cycle with a head or an arriving hit, so the enable has no term of
+  // the close. An empty layer without a hit holds zero in both.
+  typedef struct packed {
+    logic uncorrectable;
+    logic match;
+  } head_flags_t;
+
+  head_flags_t head_flags_q;
+  head_flags_t head_flags_d;
+  logic        head_flags_load;
+  logic        match_q;
+  logic        double_q;
+  logic        head_stays;
+  logic        head_open_d;
+  logic        double_d;
+  logic        hold_stay;
+  logic        hold_move;
+  logic        store_stay;
+  logic        store_move;
+  logic        bypass_stay;
+  logic        bypass_move;
 
   assign hold_stay   = (head_hit.crossing == open_i);
   assign hold_move   = (head_hit.crossing == open_next_i);
@@ -232,20 +270,25 @@ module lul_ingest_layer #(
     end
   end
 
-  assign double_d   = take_store ? store_double : head_stays && head_double;
-  assign match_d    = control_d.head_valid && !double_d && head_open_d;
-  assign match_load = head_load || valid_i || pop || open_move_i || refresh_i ||
-                      (head_valid && head_double);
+  assign double_d                   = take_store ? store_double : head_stays && head_double;
+  assign head_flags_d.match         = control_d.head_valid && !double_d && head_open_d;
+  assign head_flags_d.uncorrectable = control_d.head_valid && double_d;
+  assign head_flags_load            = head_valid || valid_i || refresh_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_q  <= 1'b0;
-      double_q <= 1'b0;
-    end else if (match_load) begin
-      match_q  <= match_d;
-      double_q <= control_d.head_valid && double_d;
-    end
-  end
+  lul_tmr_reg #(
+      .T         (head_flags_t),
+      .ResetValue(head_flags_t'('0))
+  ) u_head_flags (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (head_flags_load),
+      .refresh_i(refresh_i),
+      .d_i      (head_flags_d),
+      .q_o      (head_flags_q)
+  );
+
+  assign match_q  = head_flags_q.match;
+  assign double_q = head_flags_q.uncorrectable;
 
   // ==========================================================================
   // Window compares
@@ -286,10 +329,21 @@ module lul_ingest_layer #(
 
   assign stale_d = head_stays && !open_move_i && !head_double && !match_q && !head_ahead;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The mark is cleared in the cycle the last head leaves and in the cycle a
+  // hit arrives at an empty layer, so it is zero whenever a new head starts.
+  logic stale_clk;
+
+  lul_clock_gate u_clock_gate_stale (
+      .clk_i        (clk_i),
+      .enable_i     (head_valid || valid_i || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (stale_clk)
+  );
+
+  always_ff @(posedge stale_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
-    end else if (stale_d != stale_q) begin
+    end else begin
       stale_q <= stale_d;
     end
   end
@@ -385,7 +439,17 @@ module lul_ingest_layer #(
   assign overflow_o = close_i ? overflow_close : overflow_hold;
   assign push = close_i ? push_close : push_hold;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The gate opens on the valid input, because the push waits for the close.
+  logic newest_clk;
+
+  lul_clock_gate u_clock_gate_newest (
+      .clk_i        (clk_i),
+      .enable_i     (valid_i || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (newest_clk)
+  );
+
+  always_ff @(posedge newest_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       newest_q <= '0;
     end else if (push) begin
