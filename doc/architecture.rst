@@ -121,8 +121,7 @@ takes 8 cycles with 4 layers of all 64 roads a cycle. The window test
 ``|16 straw - (16 base + slope x layer)| <= 16 half-width`` needs only adds and
 compares. Each road keeps slope x 4 x group in a register that steps with the
 fetch, so the compare of layer 4 x group + k adds only the straw, this register
-and slope x k. A road-table entry arrives whole from the register file and is
-written only between scans.
+and slope x k.
 
 The write-out recomputes the matched layers of each passing road, four a cycle,
 so the scan counters are free for the next event. The window bounds of the four
@@ -130,6 +129,19 @@ layers are loaded from the entry with the first word and move by 4 x slope a
 word. The first passing road and whether another remains are found at the tally
 and one word after each road is taken, so the write-out takes them from
 registers. The hit count of the header is the population count of its mask.
+
+A road-table entry arrives whole from the register file. Because the write-out
+recomputes the layers from the entry, the entry of road r is taken only while no
+scan runs and r is neither in the pass mask of a scanned event nor the road being
+written out or still pending in the write-out. The words of an event are
+therefore built from the entries its scan used. A held write stops the next scan,
+so it waits at most for the rest of a scan and the write-out of the two events in
+the builder, 2 x 64 x 8 + 11 = 1,035 cycles (13 us). The register file keeps the
+entry until it is taken and refuses only a second road commit in that time. A
+commit needs at least four bytes on the bus, 2,304 cycles at the shortest SCL
+period the I2C target accepts, so each commit is taken before the next can arrive
+and none is refused or lost. The longest hold seen in the unit test was 1,006
+cycles.
 
 The buffer states, the valid bits, counters and selectors of every stage, the
 pass and pending masks and the sampled cuts are held in ``lul_tmr_reg``. The

@@ -183,6 +183,10 @@ module lul_road_builder
     return road;
   endfunction
 
+  function automatic road_mask_t road_bit(road_index_t road);
+    return road_mask_t'(1) << road;
+  endfunction
+
   // The record parity is carried over from the hit parity, not regenerated,
   // so an upset in the buffer after the scan still fails downstream checks.
   function automatic lul_record_t record_of(lul_event_hit_t hit);
@@ -215,6 +219,8 @@ module lul_road_builder
   lul_road_t                    road_table    [RoadCount];
   road_mask_t                   road_usable;
   road_mask_t                   road_corrupt;
+  road_mask_t                   road_claimed;
+  logic                         scan_running;
   logic                         road_write;
   logic                         write_hold;
 
@@ -365,10 +371,14 @@ module lul_road_builder
   // Road table
   // ==========================================================================
 
-  // The table must stay constant from the start of a scan to the end of its
-  // write-out, because the write-out recomputes the matched layers.
-  assign road_write_ready_o = !fetch_q.active && !compare_valid_q && !tally_q.valid &&
-                              !result_q.valid && !write_q.active;
+  // The write-out recomputes the matched layers from the entry, so a road is
+  // written only while no scan runs and no scanned event still has to write
+  // it out. A held write stops the next scan, which bounds its wait by the
+  // write-out of the two events already in the builder.
+  assign scan_running = fetch_q.active || compare_valid_q || tally_q.valid;
+  assign road_claimed = (result_q.valid ? result_q.pass : '0) |
+                        (write_q.active ? (write_q.pending | road_bit(write_q.road)) : '0);
+  assign road_write_ready_o = !scan_running && !road_claimed[road_write_i.index];
   assign road_write = road_write_i.valid && road_write_ready_o;
   assign write_hold = road_write_i.valid && !road_write_ready_o;
 
@@ -612,11 +622,11 @@ module lul_road_builder
       write_d.buffer  = result_q.buffer;
       write_d.road    = result_q.road;
       write_d.word    = '0;
-      write_d.pending = result_q.pass & ~(road_mask_t'(1) << result_q.road);
+      write_d.pending = result_q.pass & ~road_bit(result_q.road);
     end else if (write_last_word) begin
       write_d.active  = write_q.more;
       write_d.road    = write_q.next_road;
-      write_d.pending = write_q.pending & ~(road_mask_t'(1) << write_q.next_road);
+      write_d.pending = write_q.pending & ~road_bit(write_q.next_road);
     end
   end
 
@@ -816,6 +826,12 @@ module lul_road_builder
   road_write_t road_write_held_q;
   logic        road_write_waiting_q;
   word_t       cand_word_next_q;
+  lul_road_t   scan_table_q         [Buffers][RoadCount];
+
+  // entries each buffer's scan used
+  always_ff @(posedge clk_i) begin
+    if (compare_first) scan_table_q[compare_buffer_q] <= road_table;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -883,9 +899,21 @@ module lul_road_builder
 
   a_table_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      road_write |-> !fetch_q.active && !compare_valid_q && !tally_q.valid && !result_q.valid &&
-                     !write_q.active)
-  else $error("lul_road_builder: road table written during a scan or write-out");
+      road_write |-> !scan_running &&
+                     !(result_q.valid && result_q.pass[road_write_i.index]) &&
+                     !(write_q.active && (write_q.pending[road_write_i.index] ||
+                                          (write_q.road == road_write_i.index))))
+  else $error("lul_road_builder: road %0d written during its scan or write-out",
+              road_write_i.index);
+
+  // An upset entry fails its parity and is not written out, so it is let
+  // through here.
+  a_entry_of_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q.active && (write_q.word == '0) && !(^write_entry) |->
+      write_entry == scan_table_q[write_q.buffer][write_q.road])
+  else $error("lul_road_builder: road %0d written out with an entry its scan did not use",
+              write_q.road);
 
   a_road_write_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

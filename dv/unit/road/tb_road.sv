@@ -131,6 +131,7 @@ module tb_road;
   lul_road_t       model_table           [Roads];  // table for the next event offered
   lul_road_t       committed_table       [Roads];  // table seen at road_read_o
   lul_event_t      send_queue            [    $];
+  lul_event_t      scan_queue            [    $];  // taken, not yet scanned
   lul_road_write_t write_queue           [    $];
   expected_word_t  expected_words        [    $];
 
@@ -161,8 +162,8 @@ module tb_road;
     return record;
   endfunction
 
-  // Expected candidate words of one event, from the table and cuts that
-  // apply to it.
+  // Expected candidate words of one event, from the table taken by the
+  // builder and the cuts at its first compare.
   function automatic void model_event(lul_event_t event_in);
     bit                          parity_error;
     bit                          table_error;
@@ -179,7 +180,7 @@ module tb_road;
       if (event_in.mask[l] && (^event_in.hits[l])) parity_error = 1'b1;
     end
     for (int r = 0; r < Roads; r++) begin
-      if (^model_table[r]) table_error = 1'b1;
+      if (^committed_table[r]) table_error = 1'b1;
     end
     if (table_error) expected_road_parity++;
     if (parity_error) begin
@@ -193,7 +194,7 @@ module tb_road;
       ht_count  = 0;
       mask      = '0;
       for (int l = 0; l < Layers; l++) begin
-        if (event_in.mask[l] && road_matches(model_table[r], l, event_in.hits[l].straw)) begin
+        if (event_in.mask[l] && road_matches(committed_table[r], l, event_in.hits[l].straw)) begin
           mask[l] = 1'b1;
           hit_count++;
           if (event_in.hits[l].ht) ht_count++;
@@ -266,6 +267,10 @@ module tb_road;
   int                            first_word_cycles  [    $];
   int                            accept_cycles      [    $];
   int                            write_accept_cycle;
+  int                            write_wait;
+  int                            longest_write_wait;
+  int                            first_word_cycle   [Roads];
+  int                            last_word_cycle;
   logic             [Layers-1:0] seen_mask          [Roads];
   lul_record_word_t              seen_records       [Roads] [RecordWords];
 
@@ -314,8 +319,14 @@ module tb_road;
           seen_mask[road] = cand_write.header.mask;
         end
       end
-      if (cand_write.first) first_word_cycles.push_back(cycle);
-      if (cand_write.last) seen_candidates++;
+      if (cand_write.first) begin
+        first_word_cycles.push_back(cycle);
+        first_word_cycle[road] = cycle;
+      end
+      if (cand_write.last) begin
+        seen_candidates++;
+        last_word_cycle = cycle;
+      end
       stream_started = 1'b1;
     end else if (track_gaps && stream_started && (expected_words.size() != 0)) begin
       gap_cycles++;
@@ -388,13 +399,23 @@ module tb_road;
     check(road_read == committed_table[road_read_index], $sformatf(
           "road_read_o of entry %0d: %h", road_read_index, road_read));
     if (event_valid && event_ready) begin
-      model_event(send_queue.pop_front());
+      scan_queue.push_back(send_queue.pop_front());
       accept_cycles.push_back(cycle);
     end
     if (road_write.valid && road_write_ready) begin
       committed_table[road_write.index] = road_write.entry;
       void'(write_queue.pop_front());
       write_accept_cycle = cycle;
+      longest_write_wait = (write_wait > longest_write_wait) ? write_wait : longest_write_wait;
+      write_wait         = 0;
+    end else if (road_write.valid) begin
+      write_wait++;
+    end
+
+    // the table is frozen from the start of a scan to the end of its write-out
+    if (u_builder.compare_first) begin
+      if (scan_queue.size() == 0) check(1'b0, "scan without an event taken");
+      else model_event(scan_queue.pop_front());
     end
   endtask
 
@@ -566,7 +587,8 @@ module tb_road;
     return (value >= 0) ? value / 16 : -((15 - value) / 16);
   endfunction
 
-  // Offer a table write; it applies to every event offered afterwards.
+  // Offer a table write. The model applies it to the events scanned after the
+  // builder takes it.
   task automatic write_road(int index, lul_road_t entry);
     write_queue.push_back('{valid: 1'b1, index: RoadWidth'(index), entry: entry});
     model_table[index] = entry;
@@ -586,7 +608,8 @@ module tb_road;
   task automatic wait_idle(string phase, bit drain);
     int waited;
     waited = 0;
-    while (((send_queue.size() != 0) || (write_queue.size() != 0) || builder_busy ||
+    while (((send_queue.size() != 0) || (scan_queue.size() != 0) || (write_queue.size() != 0) ||
+            builder_busy ||
             (expected_words.size() != 0) ||
             (drain && ((model_busy != '0) || (held.size() != 0)))) && (waited < IdleLimit)) begin
       step(1);
@@ -1138,6 +1161,77 @@ module tb_road;
         "write during scan: write not applied between the two events");
   endtask
 
+  // A road that passed a scan is rewritten only after that event has written
+  // it out, and never waits for more than the write-out of the two events in
+  // the builder and the rest of a scan.
+  localparam int unsigned WriteWaitLimit = 2 * Roads * RecordWords + 11;
+
+  task automatic test_write_during_writeout();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         road;
+    int         waited;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(100, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(4, 0);
+    wait_idle("write-out table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < Layers; l++) place_hit(event_in, l, 99 + (l % 3), l % 2);
+
+    // road 9 rewritten while road 3 of the same event is written out
+    foreach (first_word_cycle[r]) first_word_cycle[r] = -1;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 3))) step(1);
+    write_road(9, make_road(140, 0, 1, 1'b1));
+    while (write_queue.size() != 0) step(1);
+    wait_idle("write-out road 9", 1'b1);
+    check((first_word_cycle[9] >= 0) && (write_accept_cycle > first_word_cycle[9]) &&
+          (write_accept_cycle < last_word_cycle),
+          $sformatf("write-out: road 9 taken in cycle %0d, its first word in %0d, last word in %0d",
+                    write_accept_cycle, first_word_cycle[9], last_word_cycle));
+    event_in.crossing = event_in.crossing + 1'b1;
+    send_queue.push_back(event_in);
+    wait_idle("write-out after road 9", 1'b1);
+
+    // Back-to-back events in which every road passes. Writes are offered in
+    // the first cycle of a scan, the latest road first, and at random.
+    consumer_run();
+    pop_limit          = 4;
+    consumer_percent   = 100;
+    longest_write_wait = 0;
+    write_wait         = 0;
+    for (int w = 0; w < 24; w++) begin
+      while (send_queue.size() < 3) begin
+        event_in.crossing = event_in.crossing + 1'b1;
+        send_queue.push_back(event_in);
+      end
+      if (w < 12) begin
+        waited = 0;
+        while (!u_builder.scan_start && (waited < 2000)) begin
+          @(negedge clk);
+          waited++;
+        end
+        road = (w % 2) ? 63 : $urandom_range(0, Roads - 1);
+      end else begin
+        step($urandom_range(1, 600));
+        road = $urandom_range(0, Roads - 1);
+      end
+      write_road(road, make_road(98 + $urandom_range(0, 4), $urandom_range(0, 1), 1, 1'b1));
+      while (write_queue.size() != 0) step(1);
+    end
+    wait_idle("write-out stream", 1'b1);
+    $display("write-out stream: longest held road write %0d cycles", longest_write_wait);
+    check(longest_write_wait <= WriteWaitLimit, $sformatf(
+          "write-out stream: a road write was held %0d cycles, limit %0d", longest_write_wait,
+          WriteWaitLimit));
+    check(longest_write_wait > Roads * RecordWords, $sformatf(
+          "write-out stream: longest hold %0d cycles, no write waited for two events",
+          longest_write_wait));
+    consumer_run();
+  endtask
+
   // Events offered every cycle: both buffers fill and the write-out of one
   // event hides the scan of the next.
   task automatic test_back_to_back();
@@ -1364,6 +1458,7 @@ module tb_road;
     test_road_error();
     test_event_header();
     test_write_during_scan();
+    test_write_during_writeout();
     test_back_to_back();
     test_pool();
     test_random(12, 40);
