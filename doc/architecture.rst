@@ -129,6 +129,9 @@ layers are loaded from the entry with the first word and move by 4 x slope a
 word. The first passing road and whether another remains are found at the tally
 and one word after each road is taken, so the write-out takes them from
 registers. The hit count of the header is the population count of its mask.
+The configuration error level is sampled with the cuts at the first compare of a
+scan and travels with the pass mask and the write-out into the header of every
+candidate of the event, where it is covered by the header parity.
 
 A road-table entry arrives whole from the register file. Because the write-out
 recomputes the layers from the entry, the entry of road r is taken only while no
@@ -333,8 +336,9 @@ A retired road is formatted into its decision word, encoded with the (72,64)
 SECDED code and written to a queue of 4 entries. The loss pulses of the ingest,
 the road builder and the pool arrive late in the cycle, so they are registered on
 entry, and every source is delayed by one cycle alike. A word therefore reports
-every loss up to the cycle before it is queued. The configuration error is taken
-in the cycle the word is queued. The head word is decoded at the port. A corrected
+every loss up to the cycle before it is queued. The configuration error flag of a
+word is the OR of the level in the cycle the word is queued and the bit that the
+retire record carries from the scan of its event. The head word is decoded at the port. A corrected
 error sets its corrected flag, an uncorrectable one its uncorrectable flag, and
 the parity bit is formed again. The read and write pointers, each with a wrap bit,
 and the sticky loss flag are held in one ``lul_tmr_reg`` of 7 bits, and the
@@ -403,8 +407,9 @@ even-parity bit each. A write stores the parity of its own field only, so a
 failing field keeps the error until it is written again. The configuration error
 is registered from the OR of the failing fields and the road builder's
 ``road_error`` level, and its rise is registered once more, so that CLEAR meets it
-like any other increment. The level goes to the output stage, which sets
-config_error in every word queued while it is high.
+like any other increment. The level goes to the road builder, which samples it at
+every scan, and to the output stage, which sets config_error in every word queued
+while it is high.
 
 The staged low bytes of ORBIT and CRC and the staged road bytes are plain
 registers without parity. An upset there is committed with the next write of the

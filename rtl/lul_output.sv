@@ -121,7 +121,7 @@ module lul_output
   always_comb begin
     word                     = '0;
     word.bank                = retire_i.bank;
-    word.flags.config_error  = config_error_i;
+    word.flags.config_error  = config_error_i || retire_i.config_error;
     word.flags.loss          = loss_word;
     word.flags.input_error   = retire_i.input_error;
     word.flags.param_error   = retire_i.param_error;

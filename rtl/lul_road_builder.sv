@@ -24,6 +24,7 @@ module lul_road_builder
     /* verilator lint_off UNUSEDSIGNAL */
     input  lul_config_t                 config_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        config_error_i,
     output cand_write_t                 cand_write_o,
     output logic                        event_parity_o,
     output logic                        road_parity_o,
@@ -80,11 +81,17 @@ module lul_road_builder
 
   typedef struct packed {
     logic                  error;
+    logic                  config_error;
     logic [CountWidth-1:0] min_hits;
     logic [CountWidth-1:0] min_ht;
   } scan_t;
 
-  localparam scan_t ScanReset = '{error: 1'b0, min_hits: CountWidth'(1), min_ht: '0};
+  localparam scan_t ScanReset = '{
+      error: 1'b0,
+      config_error: 1'b0,
+      min_hits: CountWidth'(1),
+      min_ht: '0
+  };
 
   typedef struct packed {
     logic valid;
@@ -95,6 +102,7 @@ module lul_road_builder
     logic        valid;
     logic        buffer;
     logic        error;
+    logic        config_error;
     logic        any;
     road_index_t road;
     road_mask_t  pass;
@@ -105,6 +113,7 @@ module lul_road_builder
   typedef struct packed {
     logic        active;
     logic        buffer;
+    logic        config_error;
     road_index_t road;
     word_t       word;
     logic        more;
@@ -116,6 +125,7 @@ module lul_road_builder
     logic  valid;
     word_t word;
     logic  usable;
+    logic  config_error;
   } emit_t;
 
   typedef struct packed {
@@ -487,14 +497,16 @@ module lul_road_builder
   assign compare_first = compare_valid_q && (compare_cycle_q == '0);
   assign compare_last  = compare_valid_q && (compare_cycle_q == LastWord);
 
-  // The cuts are taken with the first compare and used at the tally, which
-  // comes before the first compare of the next event.
+  // The cuts and the configuration error are taken with the first compare
+  // and used at the tally, which comes before the first compare of the next
+  // event.
   always_comb begin
     scan_d       = scan_q;
     scan_d.error = (scan_q.error && !compare_first) || compare_error_q;
     if (compare_first) begin
-      scan_d.min_hits = (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
-      scan_d.min_ht   = config_i.min_ht;
+      scan_d.config_error = config_error_i;
+      scan_d.min_hits     = (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
+      scan_d.min_ht       = config_i.min_ht;
     end
   end
 
@@ -583,6 +595,7 @@ module lul_road_builder
           valid: 1'b1,
           buffer: tally_q.buffer,
           error: scan_q.error,
+          config_error: scan_q.config_error,
           any: (tally_pass != '0),
           road: lowest_road(tally_pass),
           pass: tally_pass
@@ -618,11 +631,12 @@ module lul_road_builder
     write_d.next_road = lowest_road(write_q.pending);
     write_d.word      = write_q.word + 1'b1;
     if (transfer) begin
-      write_d.active  = 1'b1;
-      write_d.buffer  = result_q.buffer;
-      write_d.road    = result_q.road;
-      write_d.word    = '0;
-      write_d.pending = result_q.pass & ~road_bit(result_q.road);
+      write_d.active       = 1'b1;
+      write_d.buffer       = result_q.buffer;
+      write_d.config_error = result_q.config_error;
+      write_d.road         = result_q.road;
+      write_d.word         = '0;
+      write_d.pending      = result_q.pass & ~road_bit(result_q.road);
     end else if (write_last_word) begin
       write_d.active  = write_q.more;
       write_d.road    = write_q.next_road;
@@ -649,7 +663,12 @@ module lul_road_builder
   assign write_hits  = event_q[write_q.buffer].hits[{write_q.word, 2'b00}+:RecordsPerWord];
 
   always_comb begin
-    emit_d = '{valid: write_q.active, word: write_q.word, usable: emit_q.usable};
+    emit_d = '{
+        valid: write_q.active,
+        word: write_q.word,
+        usable: emit_q.usable,
+        config_error: write_q.config_error
+    };
     if (write_q.active && (write_q.word == '0)) begin
       emit_d.usable = write_entry.enable && !(^write_entry);
     end
@@ -732,13 +751,14 @@ module lul_road_builder
   // cancel when the failed field is also a carried one.
   always_comb begin
     logic carried;
-    emit_header           = '0;
-    emit_header.crossing  = emit_crossing_q;
-    emit_header.road      = emit_road_q;
-    emit_header.mask      = {emit_match, mask_q};
-    emit_header.hit_count = mask_count(emit_header.mask);
+    emit_header              = '0;
+    emit_header.crossing     = emit_crossing_q;
+    emit_header.road         = emit_road_q;
+    emit_header.mask         = {emit_match, mask_q};
+    emit_header.hit_count    = mask_count(emit_header.mask);
+    emit_header.config_error = emit_q.config_error;
     carried = emit_crossing_parity_q ^ emit_road_parity_q ^ mask_parity_q ^ (^emit_match) ^
-              (^emit_header.hit_count);
+              (^emit_header.hit_count) ^ emit_q.config_error;
     emit_header.parity = emit_fault_q ? !(^emit_header) : carried;
   end
 

@@ -99,6 +99,7 @@ module lul_sequencer_slot
   typedef struct packed {
     logic [EntryWidth-1:0]    entry;
     logic                     bank;
+    logic                     config_error;
     logic [CountWidth-1:0]    hit_count;
     logic [RoadWidth-1:0]     road;
     logic [CrossingWidth-1:0] crossing;
@@ -461,6 +462,7 @@ module lul_sequencer_slot
     road_d = '{
         entry: load_entry_i,
         bank: bank_active_i,
+        config_error: load_header_i.config_error,
         hit_count: load_header_i.hit_count,
         road: load_header_i.road,
         crossing: load_header_i.crossing
@@ -564,6 +566,7 @@ module lul_sequencer_slot
     retire_o.uncorrectable = outcome_q.uncorrectable;
     retire_o.param_error   = outcome_q.param_error;
     retire_o.input_error   = outcome_q.input_error;
+    retire_o.config_error  = road_q.config_error;
     retire_o.decision      = outcome_q.decision;
     retire_o.score         = outcome_q.score;
     retire_o.hit_count     = road_q.hit_count;

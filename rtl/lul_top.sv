@@ -166,6 +166,7 @@ module lul_top
     .road_read_index_i (road_read_index),
     .road_read_o       (road_read),
     .config_i          (config_q),
+    .config_error_i    (config_error),
     .cand_write_o      (cand_write),
     .event_parity_o    (event_parity),
     .road_parity_o     (road_parity),

@@ -40,6 +40,7 @@ module tb_road;
   logic             [           RoadWidth-1:0] road_read_index;
   lul_road_t                                   road_read;
   lul_config_t                                 config_value;
+  logic                                        config_error;
   lul_cand_write_t                             cand_write;
   logic                                        event_parity;
   logic                                        road_parity;
@@ -76,6 +77,7 @@ module tb_road;
       .road_read_index_i (road_read_index),
       .road_read_o       (road_read),
       .config_i          (config_value),
+      .config_error_i    (config_error),
       .cand_write_o      (cand_write),
       .event_parity_o    (event_parity),
       .road_parity_o     (road_parity),
@@ -201,12 +203,14 @@ module tb_road;
         end
       end
       if ((hit_count >= min_hits) && (ht_count >= int'(config_value.min_ht))) begin
-        header           = '0;
-        header.crossing  = event_in.crossing;
-        header.road      = RoadWidth'(r);
-        header.mask      = mask;
-        header.hit_count = CountWidth'(hit_count);
-        header.parity    = ^{header.hit_count, header.mask, header.road, header.crossing};
+        header              = '0;
+        header.crossing     = event_in.crossing;
+        header.road         = RoadWidth'(r);
+        header.mask         = mask;
+        header.hit_count    = CountWidth'(hit_count);
+        header.config_error = config_error;
+        header.parity       = ^{header.config_error, header.hit_count, header.mask, header.road,
+                                header.crossing};
         for (int w = 0; w < RecordWords; w++) begin
           word        = '0;
           word.first  = (w == 0);
@@ -259,6 +263,7 @@ module tb_road;
   int                            seen_queue_loss;
   int                            seen_accepted;
   int                            seen_candidates;
+  int                            seen_config_headers;
   int                            stall_cycles;
   int                            gap_cycles;
   bit                            track_gaps;
@@ -325,6 +330,7 @@ module tb_road;
       end
       if (cand_write.last) begin
         seen_candidates++;
+        seen_config_headers += int'(cand_write.header.config_error);
         last_word_cycle = cycle;
       end
       stream_started = 1'b1;
@@ -1232,6 +1238,44 @@ module tb_road;
     consumer_run();
   endtask
 
+  // The configuration error at the first compare of a scan is carried in the
+  // header of every candidate of that event, whatever its level afterwards.
+  task automatic test_config_error();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         baseline;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    for (int r = 0; r < 4; r++) entries[r] = make_road(60, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(3, 0);
+    wait_idle("config error table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < 12; l++) place_hit(event_in, l, 60, l % 3 == 0);
+
+    // raised at the scan, cleared during the write-out
+    baseline     = seen_config_headers;
+    config_error = 1'b1;
+    send_queue.push_back(event_in);
+    while (!u_builder.write_q.active) step(1);
+    config_error = 1'b0;
+    wait_idle("config error at the scan", 1'b1);
+    check(seen_config_headers - baseline == 4,
+          $sformatf("config error at the scan: %0d of 4 headers flagged",
+                    seen_config_headers - baseline));
+
+    // raised only during the write-out
+    baseline = seen_config_headers;
+    event_in.crossing = event_in.crossing + 1'b1;
+    send_queue.push_back(event_in);
+    while (!u_builder.write_q.active) step(1);
+    config_error = 1'b1;
+    wait_idle("config error after the scan", 1'b1);
+    config_error = 1'b0;
+    check(seen_config_headers == baseline, "config error after the scan: a header flagged");
+  endtask
+
   // Events offered every cycle: both buffers fill and the write-out of one
   // event hides the scan of the next.
   task automatic test_back_to_back();
@@ -1413,11 +1457,13 @@ module tb_road;
           end
         end
         send_queue.push_back(event_in);
+        if ($urandom_range(0, 7) == 0) config_error = !config_error;
         if ($urandom_range(0, 3) == 0) step($urandom_range(1, 40));
         while (send_queue.size() > 2) step(1);
       end
       wait_idle("random", 1'b1);
     end
+    config_error = 1'b0;
     consumer_run();
   endtask
 
@@ -1435,6 +1481,7 @@ module tb_road;
   initial begin : main
     rst_n        = 1'b0;
     config_value = '0;
+    config_error = 1'b0;
     model_busy   = '0;
     model_active = 1'b0;
     read_pending = 1'b0;
@@ -1459,14 +1506,15 @@ module tb_road;
     test_event_header();
     test_write_during_scan();
     test_write_during_writeout();
+    test_config_error();
     test_back_to_back();
     test_pool();
     test_random(12, 40);
     test_tmr_upsets(6, 40);
 
     check(expected_words.size() == 0, "expected words left over");
-    $display("candidates %0d, overflows %0d, stalls %0d", seen_candidates, seen_overflow,
-             stall_cycles);
+    $display("candidates %0d, overflows %0d, stalls %0d, flagged headers %0d", seen_candidates,
+             seen_overflow, stall_cycles, seen_config_headers);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
