@@ -147,12 +147,22 @@ and none is refused or lost. The longest hold seen in the unit test was 1,006
 cycles.
 
 The buffer states, the valid bits, counters and selectors of every stage, the
-pass and pending masks and the sampled cuts are held in ``lul_tmr_reg``. The
-road table, the event buffers and the pipeline data sit behind a coarse clock
-gate that opens on an event, a table write or the busy flop. The TMR registers
-are kept on the free clock, because the three copies would otherwise share the
-gate, and their refresh then runs while the gate is closed. The cost is 198
-control bits in three copies, 594 flops, clocked every cycle.
+pass and pending masks, the sampled cuts and the sampled configuration error are
+held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register, and
+the registers take the free clock, never the coarse gate, because a missed edge of
+a shared gate would drop a load in all three copies.
+
+The road table, the event buffers and the pipeline data sit behind the coarse
+gate ``u_clock_gate``. It opens on an offered event, an offered table write, an
+event buffer that is not free or a valid emit stage, which are inputs or voted
+state. A stage that is valid owns a buffer, and the emit stage runs one cycle
+after the buffer is freed, so every load of a gated register falls in a cycle in
+which the gate is open. The gate can therefore not drop an edge that the voted
+counters take, and an upset of one copy of the state is outvoted before it
+reaches the enable. Every gated register keeps its load enable as a hold
+multiplexer, so an extra edge from an upset gate latch changes nothing. With the
+block enabled and no event, the coarse gate stays closed and the TMR copies see
+only the refresh strobe.
 
 Parity is kept on the event buffers, the road table and everything the builder
 sends, with the outcomes of the following table.
@@ -199,7 +209,10 @@ start order. An entry is freed when its road retires, whether it was scored or
 aborted, because the two slots retire out of order.
 
 The busy bits, the entry being filled and the waiting list are held in
-``lul_tmr_reg``. The waiting list holds 16 entry numbers and a count, with the
+``lul_tmr_reg``. The headers sit behind ``u_clock_gate_header``, which opens on an
+acceptance, and the record RAM behind ``u_clock_gate_records``, which opens on a
+record write or read. The headers keep their write enable as a hold multiplexer.
+With no candidate in flight neither gate opens. The waiting list holds 16 entry numbers and a count, with the
 head at position 0. A pop moves every entry down by one, and an acceptance is
 written behind the last entry that stays, so the head needs no read pointer.
 Headers and records carry the parity made by the road builder and are checked

@@ -84,6 +84,8 @@ module lul_candidate_queue
   logic                                  accept;
   logic                                  word_write;
   entry_t                                write_entry;
+  logic                                  records_clk;
+  logic                                  header_clk;
 
   lul_header_t                           header_q      [Entries];
   waiting_t                              waiting_q;
@@ -158,11 +160,18 @@ module lul_candidate_queue
   assign word_write  = cand_write_i.valid && (cand_write_i.first ? any_free : fill_q.active);
   assign write_entry = cand_write_i.first ? alloc_entry : fill_q.entry;
 
+  lul_clock_gate u_clock_gate_records (
+      .clk_i        (clk_i),
+      .enable_i     (word_write || record_read_i.valid),
+      .test_enable_i(1'b0),
+      .clk_o        (records_clk)
+  );
+
   lul_ram_1r1w #(
       .Width($bits(lul_record_word_t)),
       .Depth(Entries * RecordWords)
   ) u_records (
-      .clk_i       (clk_i),
+      .clk_i       (records_clk),
       .write_i     (word_write),
       .write_addr_i(AddrWidth'({write_entry, cand_write_i.word})),
       .write_data_i(cand_write_i.records),
@@ -175,7 +184,17 @@ module lul_candidate_queue
   // Headers and waiting list
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
+  // One gate serves all headers, and the write enable stays as the hold
+  // multiplexer, so an extra edge from an upset latch rewrites every header
+  // with its own value.
+  lul_clock_gate u_clock_gate_header (
+      .clk_i        (clk_i),
+      .enable_i     (accept),
+      .test_enable_i(1'b0),
+      .clk_o        (header_clk)
+  );
+
+  always_ff @(posedge header_clk) begin
     if (accept) header_q[fill_q.entry] <= cand_write_i.header;
   end
 

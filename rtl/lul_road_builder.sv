@@ -213,6 +213,7 @@ module lul_road_builder
   // ==========================================================================
 
   logic                         data_clk;
+  logic                         data_enable;
 
   buffers_t                     buffers_q;
   buffers_t                     buffers_d;
@@ -303,20 +304,25 @@ module lul_road_builder
   lul_record_word_t             cand_records_q;
   lul_header_t                  cand_header_q;
 
-  logic                         busy_q;
-  logic                         busy_d;
-
   // ==========================================================================
   // Clock gate
   // ==========================================================================
 
   // Tables, buffers and the pipeline data sit behind the coarse gate. The TMR
-  // control registers stay on clk_i, because a gate shared by all three
-  // copies would be a single point of failure, and their refresh must run
-  // while the gate is closed.
+  // registers take clk_i and gate each copy by itself, because a missed edge
+  // of a shared gate would drop a load in all three copies.
+  //
+  // The enable is read from the inputs and the voted state alone. A stage that
+  // is valid owns a buffer, and the emit stage runs one cycle past the
+  // buffer's release, so every load of a gated register falls in a cycle in
+  // which the gate is open.
+  assign data_enable = event_valid_i || road_write_i.valid ||
+                       (buffers_q.first != BufferFree) || (buffers_q.second != BufferFree) ||
+                       emit_q.valid;
+
   lul_clock_gate u_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (event_valid_i || road_write_i.valid || busy_q),
+      .enable_i     (data_enable),
       .test_enable_i(1'b0),
       .clk_o        (data_clk)
   );
@@ -822,22 +828,6 @@ module lul_road_builder
   assign loss_o = result_q.valid && result_q.error;
   assign road_parity_o = compare_first && road_error_o;
 
-  // The gate opens on busy_q, so it is a flop that covers every stage.
-  assign busy_d = (buffers_d.first != BufferFree) || (buffers_d.second != BufferFree) ||
-                  write_q.active || emit_q.valid;
-
-  lul_tmr_reg #(
-      .T         (logic),
-      .ResetValue(1'b0)
-  ) u_busy (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (busy_d != busy_q),
-      .refresh_i(refresh_i),
-      .d_i      (busy_d),
-      .q_o      (busy_q)
-  );
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -874,11 +864,12 @@ module lul_road_builder
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
   /* verilator lint_off SYNCASYNCNET */
-  a_busy_covers :
+  // every load enable of a register on data_clk
+  a_gate_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (buffer_state[0] != BufferFree) || (buffer_state[1] != BufferFree) || emit_q.valid ||
-      cand_q.valid |-> busy_q)
-  else $error("lul_road_builder: work pending while not busy");
+      fill || road_write || fetch_q.active || compare_valid_q || write_q.active ||
+      emit_q.valid |-> data_enable)
+  else $error("lul_road_builder: a gated register loads while its gate is closed");
 
   // A scan is held back only while the other buffer is in the pipeline, so
   // at most one event waits and events are scanned in arrival order.

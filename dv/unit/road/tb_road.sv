@@ -86,7 +86,7 @@ module tb_road;
   );
 
   // The gate enable of the builder tells when it is idle.
-  assign builder_busy = u_builder.busy_q;
+  assign builder_busy = u_builder.data_enable;
 
   lul_candidate_queue #(
       .Cfg(LulCfgBarrel)
@@ -895,14 +895,13 @@ module tb_road;
       6: `LUL_FLIP_COPY(u_builder.u_write)
       7: `LUL_FLIP_COPY(u_builder.u_emit)
       8: `LUL_FLIP_COPY(u_builder.u_cand)
-      9: `LUL_FLIP_COPY(u_builder.u_busy)
-      10: `LUL_FLIP_COPY(u_queue.u_busy)
-      11: `LUL_FLIP_COPY(u_queue.u_fill)
+      9: `LUL_FLIP_COPY(u_queue.u_busy)
+      10: `LUL_FLIP_COPY(u_queue.u_fill)
       default: `LUL_FLIP_COPY(u_queue.u_waiting)
     endcase
   endtask
 
-  localparam int unsigned TmrTargets = 13;
+  localparam int unsigned TmrTargets = 12;
 
   bit upsets_on;
 
@@ -1276,6 +1275,41 @@ module tb_road;
     check(seen_config_headers == baseline, "config error after the scan: a header flagged");
   endtask
 
+  // Enabled and without events, the coarse gate and the pool gates stay
+  // closed, and a TMR copy sees only the refresh.
+  localparam int unsigned IdleCycles = 640;
+
+  int idle_data_edges;
+  int idle_header_edges;
+  int idle_records_edges;
+  int idle_copy_edges;
+  bit idle_counting;
+
+  always @(posedge u_builder.data_clk) idle_data_edges += int'(idle_counting);
+  always @(posedge u_queue.header_clk) idle_header_edges += int'(idle_counting);
+  always @(posedge u_queue.records_clk) idle_records_edges += int'(idle_counting);
+  always @(posedge u_builder.u_write.copy_clk[1]) idle_copy_edges += int'(idle_counting);
+
+  task automatic test_idle_clocks();
+    wait_idle("idle clocks", 1'b1);
+    idle_data_edges    = 0;
+    idle_header_edges  = 0;
+    idle_records_edges = 0;
+    idle_copy_edges    = 0;
+    idle_counting      = 1'b1;
+    step(IdleCycles);
+    idle_counting = 1'b0;
+    check(idle_data_edges == 0, $sformatf("idle: %0d edges of the builder's gated clock",
+                                          idle_data_edges));
+    check(idle_header_edges == 0, $sformatf("idle: %0d edges of the header clock",
+                                            idle_header_edges));
+    check(idle_records_edges == 0, $sformatf("idle: %0d edges of the record clock",
+                                             idle_records_edges));
+    check(idle_copy_edges == IdleCycles / 64, $sformatf(
+          "idle: %0d edges of a TMR copy clock, %0d refreshes expected", idle_copy_edges,
+          IdleCycles / 64));
+  endtask
+
   // Events offered every cycle: both buffers fill and the write-out of one
   // event hides the scan of the next.
   task automatic test_back_to_back();
@@ -1507,6 +1541,7 @@ module tb_road;
     test_write_during_scan();
     test_write_during_writeout();
     test_config_error();
+    test_idle_clocks();
     test_back_to_back();
     test_pool();
     test_random(12, 40);
