@@ -157,7 +157,7 @@ gate ``u_clock_gate``. It opens on an offered event, an offered table write, an
 event buffer that is not free or a valid emit stage, which are inputs or voted
 state. A stage that is valid owns a buffer, and the emit stage runs one cycle
 after the buffer is freed, so every load of a gated register falls in a cycle in
-which the gate is open. The gate can therefore not drop an edge that the voted
+which the gate is open. The gate therefore never drops an edge that the voted
 counters take, and an upset of one copy of the state is outvoted before it
 reaches the enable. Every gated register keeps its load enable as a hold
 multiplexer, so an extra edge from an upset gate latch changes nothing. With the
@@ -209,15 +209,17 @@ start order. An entry is freed when its road retires, whether it was scored or
 aborted, because the two slots retire out of order.
 
 The busy bits, the entry being filled and the waiting list are held in
-``lul_tmr_reg``. The headers sit behind ``u_clock_gate_header``, which opens on an
-acceptance, and the record RAM behind ``u_clock_gate_records``, which opens on a
-record write or read. The headers keep their write enable as a hold multiplexer.
-With no candidate in flight neither gate opens. The waiting list holds 16 entry numbers and a count, with the
+``lul_tmr_reg``. The waiting list holds 16 entry numbers and a count, with the
 head at position 0. A pop moves every entry down by one, and an acceptance is
 written behind the last entry that stays, so the head needs no read pointer.
 Headers and records carry the parity made by the road builder and are checked
 by the sequencer where it reads them. A failed header retires the road at once
 with the input error, and a failed record aborts it.
+
+The headers sit behind ``u_clock_gate_header``, which opens on an acceptance, and
+the record RAM behind ``u_clock_gate_records``, which opens on a record write or
+read. The headers keep their write enable as a hold multiplexer. With no
+candidate in flight neither gate opens.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first
@@ -351,11 +353,11 @@ the road builder and the pool arrive late in the cycle, so they are registered o
 entry, and every source is delayed by one cycle alike. A word therefore reports
 every loss up to the cycle before it is queued. The configuration error flag of a
 word is the OR of the level in the cycle the word is queued and the bit that the
-retire record carries from the scan of its event. The head word is decoded at the port. A corrected
-error sets its corrected flag, an uncorrectable one its uncorrectable flag, and
-the parity bit is formed again. The read and write pointers, each with a wrap bit,
-and the sticky loss flag are held in one ``lul_tmr_reg`` of 7 bits, and the
-registered loss pulse in another of 1 bit.
+retire record carries from the scan of its event. The head word is decoded at
+the port. A corrected error sets its corrected flag, an uncorrectable one its
+uncorrectable flag, and the parity bit is formed again. The read and write
+pointers, each with a wrap bit, and the sticky loss flag are held in one
+``lul_tmr_reg`` of 7 bits, and the registered loss pulse in another of 1 bit.
 
 4. Reset, clocks and protection
 ===============================

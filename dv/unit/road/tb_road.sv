@@ -918,6 +918,42 @@ module tb_road;
     end
   end
 
+  // A gate latch is flipped while the clock is high and the latch holds, and
+  // the latch takes its enable again when the clock falls. A flip from 0 gives
+  // an extra edge and a flip from 1 a short pulse.
+  int gate_flips;
+  int gate_extra_edges;
+  bit gate_upsets_on;
+
+`define LUL_FLIP_GATE(path)                                                      \
+  begin                                                                          \
+    logic value;                                                                 \
+    value = path.enable_q;                                                       \
+    gate_extra_edges += int'(!value);                                            \
+    force path.enable_q = !value;                                                \
+    #1 release path.enable_q;                                                    \
+    gate_flips++;                                                                \
+  end
+
+  task automatic flip_gate(int target);
+    case (target)
+      0: `LUL_FLIP_GATE(u_builder.u_clock_gate)
+      1: `LUL_FLIP_GATE(u_queue.u_clock_gate_header)
+      default: `LUL_FLIP_GATE(u_queue.u_clock_gate_records)
+    endcase
+  endtask
+
+  initial begin : gate_upset_source
+    gate_upsets_on = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (gate_upsets_on && ($urandom_range(0, 5) == 0)) begin
+        #2;
+        flip_gate($urandom_range(0, 2));
+      end
+    end
+  end
+
   // Road entry parity: the road drops out and road_parity_o pulses per scan.
   task automatic test_road_parity();
     lul_road_t  corrupt;
@@ -1122,6 +1158,20 @@ module tb_road;
     step(200);
     $display("tmr upsets: %0d copies flipped", upsets_done);
     check(upsets_done >= 20, $sformatf("tmr upsets: only %0d upsets made", upsets_done));
+  endtask
+
+  // Every gated register keeps its hold multiplexer, so flipped gate latches
+  // change no word.
+  task automatic test_gate_upsets(int batches, int events_per_batch);
+    gate_flips       = 0;
+    gate_extra_edges = 0;
+    gate_upsets_on   = 1'b1;
+    test_random(batches, events_per_batch);
+    gate_upsets_on = 1'b0;
+    step(20);
+    $display("gate upsets: %0d latches flipped, %0d extra edges", gate_flips, gate_extra_edges);
+    check(gate_extra_edges >= 100, $sformatf("gate upsets: only %0d extra edges made",
+                                             gate_extra_edges));
   endtask
 
   // A table write offered during a scan waits until that event is written out.
@@ -1546,6 +1596,7 @@ module tb_road;
     test_pool();
     test_random(12, 40);
     test_tmr_upsets(6, 40);
+    test_gate_upsets(4, 40);
 
     check(expected_words.size() == 0, "expected words left over");
     $display("candidates %0d, overflows %0d, stalls %0d, flagged headers %0d", seen_candidates,
