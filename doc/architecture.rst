@@ -161,8 +161,7 @@ takes 8 cycles with 4 layers of all 64 roads a cycle. The window test
 ``|16 straw - (16 base + slope x layer)| <= 16 half-width`` needs only adds and
 compares. Each road keeps slope x 4 x group in a register that steps with the
 fetch, so the compare of layer 4 x group + k adds only the straw, this register
-and slope x k. A road-table entry arrives whole from the register file and is
-written only between scans.
+and slope x k.
 
 The write-out recomputes the matched layers of each passing road, four a cycle,
 so the scan counters are free for the next event. The window bounds of the four
@@ -170,14 +169,40 @@ layers are loaded from the entry with the first word and move by 4 x slope a
 word. The first passing road and whether another remains are found at the tally
 and one word after each road is taken, so the write-out takes them from
 registers. The hit count of the header is the population count of its mask.
+The configuration error level is sampled with the cuts at the first compare of a
+scan and travels with the pass mask and the write-out into the header of every
+candidate of the event, where it is covered by the header parity.
+
+A road-table entry arrives whole from the register file. Because the write-out
+recomputes the layers from the entry, the entry of road r is taken only while no
+scan runs and r is neither in the pass mask of a scanned event nor the road being
+written out or still pending in the write-out. The words of an event are
+therefore built from the entries its scan used. A held write stops the next scan,
+so it waits at most for the rest of a scan and the write-out of the two events in
+the builder, 2 x 64 x 8 + 11 = 1,035 cycles (13 us). The register file keeps the
+entry until it is taken and refuses only a second road commit in that time. A
+commit needs at least four bytes on the bus, 2,304 cycles at the shortest SCL
+period the I2C target accepts, so each commit is taken before the next can arrive
+and none is refused or lost. The longest hold seen in the unit test was 1,006
+cycles.
 
 The buffer states, the valid bits, counters and selectors of every stage, the
-pass and pending masks and the sampled cuts are held in ``lul_tmr_reg``. The
-road table, the event buffers and the pipeline data sit behind a coarse clock
-gate that opens on an event, a table write or the busy flop. The TMR registers
-are kept on the free clock, because the three copies would otherwise share the
-gate, and their refresh then runs while the gate is closed. The cost is 198
-control bits in three copies, 594 flops, clocked every cycle.
+pass and pending masks, the sampled cuts and the sampled configuration error are
+held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register, and
+the registers take the free clock, never the coarse gate, because a missed edge of
+a shared gate would drop a load in all three copies.
+
+The road table, the event buffers and the pipeline data sit behind the coarse
+gate ``u_clock_gate``. It opens on an offered event, an offered table write, an
+event buffer that is not free or a valid emit stage, which are inputs or voted
+state. A stage that is valid owns a buffer, and the emit stage runs one cycle
+after the buffer is freed, so every load of a gated register falls in a cycle in
+which the gate is open. The gate therefore never drops an edge that the voted
+counters take, and an upset of one copy of the state is outvoted before it
+reaches the enable. Every gated register keeps its load enable as a hold
+multiplexer, so an extra edge from an upset gate latch changes nothing. With the
+block enabled and no event, the coarse gate stays closed and the TMR copies see
+only the refresh strobe.
 
 Parity is kept on the event buffers, the road table and everything the builder
 sends, with the outcomes of the following table.
@@ -230,6 +255,11 @@ written behind the last entry that stays, so the head needs no read pointer.
 Headers and records carry the parity made by the road builder and are checked
 by the sequencer where it reads them. A failed header retires the road at once
 with the input error, and a failed record aborts it.
+
+The headers sit behind ``u_clock_gate_header``, which opens on an acceptance, and
+the record RAM behind ``u_clock_gate_records``, which opens on a record write or
+read. The headers keep their write enable as a hold multiplexer. With no
+candidate in flight neither gate opens.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first
@@ -380,16 +410,17 @@ A retired road is formatted into its decision word, encoded with the (72,64)
 SECDED code and written to a queue of 4 entries. The loss pulses of the ingest,
 the road builder and the pool arrive late in the cycle, so they are registered on
 entry, and every source is delayed by one cycle alike. A word therefore reports
-every loss up to the cycle before it is queued. The configuration error is taken
-in the cycle the word is queued. The head word is decoded at the port. A corrected
-error sets its corrected flag, an uncorrectable one its uncorrectable flag, and
-the parity bit is formed again. The read and write pointers, each with a wrap bit,
-and the sticky loss flag are held in one ``lul_tmr_reg`` of 7 bits, and the
-registered loss pulse in another of 1 bit, which loads while the pulse or its
-registered value is high. Every queue entry has its own clock gate
-(``g_entry[e].u_clock_gate_entry``), opened by a push to that entry, and keeps
-its hold multiplexer, so that an extra edge from an upset gate latch reloads the
-entry's own code word rather than the word being pushed.
+every loss up to the cycle before it is queued. The configuration error flag of a
+word is the OR of the level in the cycle the word is queued and the bit that the
+retire record carries from the scan of its event. The head word is decoded at
+the port. A corrected error sets its corrected flag, an uncorrectable one its
+uncorrectable flag, and the parity bit is formed again. The read and write
+pointers, each with a wrap bit, and the sticky loss flag are held in one
+``lul_tmr_reg`` of 7 bits, and the registered loss pulse in another of 1 bit,
+which loads while the pulse or its registered value is high. Every queue entry
+has its own clock gate (``g_entry[e].u_clock_gate_entry``), opened by a push to
+that entry, and keeps its hold multiplexer, so that an extra edge from an upset
+gate latch reloads the entry's own code word rather than the word being pushed.
 
 4. Reset, clocks and protection
 ===============================
@@ -461,8 +492,9 @@ even-parity bit each. A write stores the parity of its own field only, so a
 failing field keeps the error until it is written again. The configuration error
 is registered from the OR of the failing fields and the road builder's
 ``road_error`` level, and its rise is registered once more, so that CLEAR meets it
-like any other increment. The level goes to the output stage, which sets
-config_error in every word queued while it is high.
+like any other increment. The level goes to the road builder, which samples it at
+every scan, and to the output stage, which sets config_error in every word queued
+while it is high.
 
 The staged low bytes of ORBIT and CRC and the staged road bytes are plain
 registers without parity. An upset there is committed with the next write of the

@@ -24,6 +24,7 @@ module lul_road_builder
     /* verilator lint_off UNUSEDSIGNAL */
     input  lul_config_t                 config_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        config_error_i,
     output cand_write_t                 cand_write_o,
     output logic                        event_parity_o,
     output logic                        road_parity_o,
@@ -80,11 +81,17 @@ module lul_road_builder
 
   typedef struct packed {
     logic                  error;
+    logic                  config_error;
     logic [CountWidth-1:0] min_hits;
     logic [CountWidth-1:0] min_ht;
   } scan_t;
 
-  localparam scan_t ScanReset = '{error: 1'b0, min_hits: CountWidth'(1), min_ht: '0};
+  localparam scan_t ScanReset = '{
+      error: 1'b0,
+      config_error: 1'b0,
+      min_hits: CountWidth'(1),
+      min_ht: '0
+  };
 
   typedef struct packed {
     logic valid;
@@ -95,6 +102,7 @@ module lul_road_builder
     logic        valid;
     logic        buffer;
     logic        error;
+    logic        config_error;
     logic        any;
     road_index_t road;
     road_mask_t  pass;
@@ -105,6 +113,7 @@ module lul_road_builder
   typedef struct packed {
     logic        active;
     logic        buffer;
+    logic        config_error;
     road_index_t road;
     word_t       word;
     logic        more;
@@ -116,6 +125,7 @@ module lul_road_builder
     logic  valid;
     word_t word;
     logic  usable;
+    logic  config_error;
   } emit_t;
 
   typedef struct packed {
@@ -183,6 +193,10 @@ module lul_road_builder
     return road;
   endfunction
 
+  function automatic road_mask_t road_bit(road_index_t road);
+    return road_mask_t'(1) << road;
+  endfunction
+
   // The record parity is carried over from the hit parity, not regenerated,
   // so an upset in the buffer after the scan still fails downstream checks.
   function automatic lul_record_t record_of(lul_event_hit_t hit);
@@ -199,6 +213,7 @@ module lul_road_builder
   // ==========================================================================
 
   logic                         data_clk;
+  logic                         data_enable;
 
   buffers_t                     buffers_q;
   buffers_t                     buffers_d;
@@ -215,6 +230,8 @@ module lul_road_builder
   lul_road_t                    road_table    [RoadCount];
   road_mask_t                   road_usable;
   road_mask_t                   road_corrupt;
+  road_mask_t                   road_claimed;
+  logic                         scan_running;
   logic                         road_write;
   logic                         write_hold;
 
@@ -287,20 +304,25 @@ module lul_road_builder
   lul_record_word_t             cand_records_q;
   lul_header_t                  cand_header_q;
 
-  logic                         busy_q;
-  logic                         busy_d;
-
   // ==========================================================================
   // Clock gate
   // ==========================================================================
 
   // Tables, buffers and the pipeline data sit behind the coarse gate. The TMR
-  // control registers stay on clk_i, because a gate shared by all three
-  // copies would be a single point of failure, and their refresh must run
-  // while the gate is closed.
+  // registers take clk_i and gate each copy by itself, because a missed edge
+  // of a shared gate would drop a load in all three copies.
+  //
+  // The enable is read from the inputs and the voted state alone. A stage that
+  // is valid owns a buffer, and the emit stage runs one cycle past the
+  // buffer's release, so every load of a gated register falls in a cycle in
+  // which the gate is open.
+  assign data_enable = event_valid_i || road_write_i.valid ||
+                       (buffers_q.first != BufferFree) || (buffers_q.second != BufferFree) ||
+                       emit_q.valid;
+
   lul_clock_gate u_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (event_valid_i || road_write_i.valid || busy_q),
+      .enable_i     (data_enable),
       .test_enable_i(1'b0),
       .clk_o        (data_clk)
   );
@@ -365,10 +387,14 @@ module lul_road_builder
   // Road table
   // ==========================================================================
 
-  // The table must stay constant from the start of a scan to the end of its
-  // write-out, because the write-out recomputes the matched layers.
-  assign road_write_ready_o = !fetch_q.active && !compare_valid_q && !tally_q.valid &&
-                              !result_q.valid && !write_q.active;
+  // The write-out recomputes the matched layers from the entry, so a road is
+  // written only while no scan runs and no scanned event still has to write
+  // it out. A held write stops the next scan, which bounds its wait by the
+  // write-out of the two events already in the builder.
+  assign scan_running = fetch_q.active || compare_valid_q || tally_q.valid;
+  assign road_claimed = (result_q.valid ? result_q.pass : '0) |
+                        (write_q.active ? (write_q.pending | road_bit(write_q.road)) : '0);
+  assign road_write_ready_o = !scan_running && !road_claimed[road_write_i.index];
   assign road_write = road_write_i.valid && road_write_ready_o;
   assign write_hold = road_write_i.valid && !road_write_ready_o;
 
@@ -477,14 +503,16 @@ module lul_road_builder
   assign compare_first = compare_valid_q && (compare_cycle_q == '0);
   assign compare_last  = compare_valid_q && (compare_cycle_q == LastWord);
 
-  // The cuts are taken with the first compare and used at the tally, which
-  // comes before the first compare of the next event.
+  // The cuts and the configuration error are taken with the first compare
+  // and used at the tally, which comes before the first compare of the next
+  // event.
   always_comb begin
     scan_d       = scan_q;
     scan_d.error = (scan_q.error && !compare_first) || compare_error_q;
     if (compare_first) begin
-      scan_d.min_hits = (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
-      scan_d.min_ht   = config_i.min_ht;
+      scan_d.config_error = config_error_i;
+      scan_d.min_hits     = (config_i.min_hits == '0) ? CountWidth'(1) : config_i.min_hits;
+      scan_d.min_ht       = config_i.min_ht;
     end
   end
 
@@ -573,6 +601,7 @@ module lul_road_builder
           valid: 1'b1,
           buffer: tally_q.buffer,
           error: scan_q.error,
+          config_error: scan_q.config_error,
           any: (tally_pass != '0),
           road: lowest_road(tally_pass),
           pass: tally_pass
@@ -608,15 +637,16 @@ module lul_road_builder
     write_d.next_road = lowest_road(write_q.pending);
     write_d.word      = write_q.word + 1'b1;
     if (transfer) begin
-      write_d.active  = 1'b1;
-      write_d.buffer  = result_q.buffer;
-      write_d.road    = result_q.road;
-      write_d.word    = '0;
-      write_d.pending = result_q.pass & ~(road_mask_t'(1) << result_q.road);
+      write_d.active       = 1'b1;
+      write_d.buffer       = result_q.buffer;
+      write_d.config_error = result_q.config_error;
+      write_d.road         = result_q.road;
+      write_d.word         = '0;
+      write_d.pending      = result_q.pass & ~road_bit(result_q.road);
     end else if (write_last_word) begin
       write_d.active  = write_q.more;
       write_d.road    = write_q.next_road;
-      write_d.pending = write_q.pending & ~(road_mask_t'(1) << write_q.next_road);
+      write_d.pending = write_q.pending & ~road_bit(write_q.next_road);
     end
   end
 
@@ -639,7 +669,12 @@ module lul_road_builder
   assign write_hits  = event_q[write_q.buffer].hits[{write_q.word, 2'b00}+:RecordsPerWord];
 
   always_comb begin
-    emit_d = '{valid: write_q.active, word: write_q.word, usable: emit_q.usable};
+    emit_d = '{
+        valid: write_q.active,
+        word: write_q.word,
+        usable: emit_q.usable,
+        config_error: write_q.config_error
+    };
     if (write_q.active && (write_q.word == '0)) begin
       emit_d.usable = write_entry.enable && !(^write_entry);
     end
@@ -722,13 +757,14 @@ module lul_road_builder
   // cancel when the failed field is also a carried one.
   always_comb begin
     logic carried;
-    emit_header           = '0;
-    emit_header.crossing  = emit_crossing_q;
-    emit_header.road      = emit_road_q;
-    emit_header.mask      = {emit_match, mask_q};
-    emit_header.hit_count = mask_count(emit_header.mask);
+    emit_header              = '0;
+    emit_header.crossing     = emit_crossing_q;
+    emit_header.road         = emit_road_q;
+    emit_header.mask         = {emit_match, mask_q};
+    emit_header.hit_count    = mask_count(emit_header.mask);
+    emit_header.config_error = emit_q.config_error;
     carried = emit_crossing_parity_q ^ emit_road_parity_q ^ mask_parity_q ^ (^emit_match) ^
-              (^emit_header.hit_count);
+              (^emit_header.hit_count) ^ emit_q.config_error;
     emit_header.parity = emit_fault_q ? !(^emit_header) : carried;
   end
 
@@ -792,22 +828,6 @@ module lul_road_builder
   assign loss_o = result_q.valid && result_q.error;
   assign road_parity_o = compare_first && road_error_o;
 
-  // The gate opens on busy_q, so it is a flop that covers every stage.
-  assign busy_d = (buffers_d.first != BufferFree) || (buffers_d.second != BufferFree) ||
-                  write_q.active || emit_q.valid;
-
-  lul_tmr_reg #(
-      .T         (logic),
-      .ResetValue(1'b0)
-  ) u_busy (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (busy_d != busy_q),
-      .refresh_i(refresh_i),
-      .d_i      (busy_d),
-      .q_o      (busy_q)
-  );
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -816,6 +836,12 @@ module lul_road_builder
   road_write_t road_write_held_q;
   logic        road_write_waiting_q;
   word_t       cand_word_next_q;
+  lul_road_t   scan_table_q         [Buffers][RoadCount];
+
+  // entries each buffer's scan used
+  always_ff @(posedge clk_i) begin
+    if (compare_first) scan_table_q[compare_buffer_q] <= road_table;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -838,11 +864,12 @@ module lul_road_builder
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
   /* verilator lint_off SYNCASYNCNET */
-  a_busy_covers :
+  // every load enable of a register on data_clk
+  a_gate_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (buffer_state[0] != BufferFree) || (buffer_state[1] != BufferFree) || emit_q.valid ||
-      cand_q.valid |-> busy_q)
-  else $error("lul_road_builder: work pending while not busy");
+      fill || road_write || fetch_q.active || compare_valid_q || write_q.active ||
+      emit_q.valid |-> data_enable)
+  else $error("lul_road_builder: a gated register loads while its gate is closed");
 
   // A scan is held back only while the other buffer is in the pipeline, so
   // at most one event waits and events are scanned in arrival order.
@@ -883,9 +910,21 @@ module lul_road_builder
 
   a_table_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      road_write |-> !fetch_q.active && !compare_valid_q && !tally_q.valid && !result_q.valid &&
-                     !write_q.active)
-  else $error("lul_road_builder: road table written during a scan or write-out");
+      road_write |-> !scan_running &&
+                     !(result_q.valid && result_q.pass[road_write_i.index]) &&
+                     !(write_q.active && (write_q.pending[road_write_i.index] ||
+                                          (write_q.road == road_write_i.index))))
+  else $error("lul_road_builder: road %0d written during its scan or write-out",
+              road_write_i.index);
+
+  // An upset entry fails its parity and is not written out, so it is let
+  // through here.
+  a_entry_of_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q.active && (write_q.word == '0) && !(^write_entry) |->
+      write_entry == scan_table_q[write_q.buffer][write_q.road])
+  else $error("lul_road_builder: road %0d written out with an entry its scan did not use",
+              write_q.road);
 
   a_road_write_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,6 +40,7 @@ module tb_road;
   logic             [           RoadWidth-1:0] road_read_index;
   lul_road_t                                   road_read;
   lul_config_t                                 config_value;
+  logic                                        config_error;
   lul_cand_write_t                             cand_write;
   logic                                        event_parity;
   logic                                        road_parity;
@@ -76,6 +77,7 @@ module tb_road;
       .road_read_index_i (road_read_index),
       .road_read_o       (road_read),
       .config_i          (config_value),
+      .config_error_i    (config_error),
       .cand_write_o      (cand_write),
       .event_parity_o    (event_parity),
       .road_parity_o     (road_parity),
@@ -84,7 +86,7 @@ module tb_road;
   );
 
   // The gate enable of the builder tells when it is idle.
-  assign builder_busy = u_builder.busy_q;
+  assign builder_busy = u_builder.data_enable;
 
   lul_candidate_queue #(
       .Cfg(LulCfgBarrel)
@@ -131,6 +133,7 @@ module tb_road;
   lul_road_t       model_table           [Roads];  // table for the next event offered
   lul_road_t       committed_table       [Roads];  // table seen at road_read_o
   lul_event_t      send_queue            [    $];
+  lul_event_t      scan_queue            [    $];  // taken, not yet scanned
   lul_road_write_t write_queue           [    $];
   expected_word_t  expected_words        [    $];
 
@@ -161,8 +164,8 @@ module tb_road;
     return record;
   endfunction
 
-  // Expected candidate words of one event, from the table and cuts that
-  // apply to it.
+  // Expected candidate words of one event, from the table taken by the
+  // builder and the cuts at its first compare.
   function automatic void model_event(lul_event_t event_in);
     bit                          parity_error;
     bit                          table_error;
@@ -179,7 +182,7 @@ module tb_road;
       if (event_in.mask[l] && (^event_in.hits[l])) parity_error = 1'b1;
     end
     for (int r = 0; r < Roads; r++) begin
-      if (^model_table[r]) table_error = 1'b1;
+      if (^committed_table[r]) table_error = 1'b1;
     end
     if (table_error) expected_road_parity++;
     if (parity_error) begin
@@ -193,19 +196,21 @@ module tb_road;
       ht_count  = 0;
       mask      = '0;
       for (int l = 0; l < Layers; l++) begin
-        if (event_in.mask[l] && road_matches(model_table[r], l, event_in.hits[l].straw)) begin
+        if (event_in.mask[l] && road_matches(committed_table[r], l, event_in.hits[l].straw)) begin
           mask[l] = 1'b1;
           hit_count++;
           if (event_in.hits[l].ht) ht_count++;
         end
       end
       if ((hit_count >= min_hits) && (ht_count >= int'(config_value.min_ht))) begin
-        header           = '0;
-        header.crossing  = event_in.crossing;
-        header.road      = RoadWidth'(r);
-        header.mask      = mask;
-        header.hit_count = CountWidth'(hit_count);
-        header.parity    = ^{header.hit_count, header.mask, header.road, header.crossing};
+        header              = '0;
+        header.crossing     = event_in.crossing;
+        header.road         = RoadWidth'(r);
+        header.mask         = mask;
+        header.hit_count    = CountWidth'(hit_count);
+        header.config_error = config_error;
+        header.parity       = ^{header.config_error, header.hit_count, header.mask, header.road,
+                                header.crossing};
         for (int w = 0; w < RecordWords; w++) begin
           word        = '0;
           word.first  = (w == 0);
@@ -258,6 +263,7 @@ module tb_road;
   int                            seen_queue_loss;
   int                            seen_accepted;
   int                            seen_candidates;
+  int                            seen_config_headers;
   int                            stall_cycles;
   int                            gap_cycles;
   bit                            track_gaps;
@@ -266,6 +272,10 @@ module tb_road;
   int                            first_word_cycles  [    $];
   int                            accept_cycles      [    $];
   int                            write_accept_cycle;
+  int                            write_wait;
+  int                            longest_write_wait;
+  int                            first_word_cycle   [Roads];
+  int                            last_word_cycle;
   logic             [Layers-1:0] seen_mask          [Roads];
   lul_record_word_t              seen_records       [Roads] [RecordWords];
 
@@ -314,8 +324,15 @@ module tb_road;
           seen_mask[road] = cand_write.header.mask;
         end
       end
-      if (cand_write.first) first_word_cycles.push_back(cycle);
-      if (cand_write.last) seen_candidates++;
+      if (cand_write.first) begin
+        first_word_cycles.push_back(cycle);
+        first_word_cycle[road] = cycle;
+      end
+      if (cand_write.last) begin
+        seen_candidates++;
+        seen_config_headers += int'(cand_write.header.config_error);
+        last_word_cycle = cycle;
+      end
       stream_started = 1'b1;
     end else if (track_gaps && stream_started && (expected_words.size() != 0)) begin
       gap_cycles++;
@@ -388,13 +405,23 @@ module tb_road;
     check(road_read == committed_table[road_read_index], $sformatf(
           "road_read_o of entry %0d: %h", road_read_index, road_read));
     if (event_valid && event_ready) begin
-      model_event(send_queue.pop_front());
+      scan_queue.push_back(send_queue.pop_front());
       accept_cycles.push_back(cycle);
     end
     if (road_write.valid && road_write_ready) begin
       committed_table[road_write.index] = road_write.entry;
       void'(write_queue.pop_front());
       write_accept_cycle = cycle;
+      longest_write_wait = (write_wait > longest_write_wait) ? write_wait : longest_write_wait;
+      write_wait         = 0;
+    end else if (road_write.valid) begin
+      write_wait++;
+    end
+
+    // the table is frozen from the start of a scan to the end of its write-out
+    if (u_builder.compare_first) begin
+      if (scan_queue.size() == 0) check(1'b0, "scan without an event taken");
+      else model_event(scan_queue.pop_front());
     end
   endtask
 
@@ -566,7 +593,8 @@ module tb_road;
     return (value >= 0) ? value / 16 : -((15 - value) / 16);
   endfunction
 
-  // Offer a table write; it applies to every event offered afterwards.
+  // Offer a table write. The model applies it to the events scanned after the
+  // builder takes it.
   task automatic write_road(int index, lul_road_t entry);
     write_queue.push_back('{valid: 1'b1, index: RoadWidth'(index), entry: entry});
     model_table[index] = entry;
@@ -586,7 +614,8 @@ module tb_road;
   task automatic wait_idle(string phase, bit drain);
     int waited;
     waited = 0;
-    while (((send_queue.size() != 0) || (write_queue.size() != 0) || builder_busy ||
+    while (((send_queue.size() != 0) || (scan_queue.size() != 0) || (write_queue.size() != 0) ||
+            builder_busy ||
             (expected_words.size() != 0) ||
             (drain && ((model_busy != '0) || (held.size() != 0)))) && (waited < IdleLimit)) begin
       step(1);
@@ -866,14 +895,13 @@ module tb_road;
       6: `LUL_FLIP_COPY(u_builder.u_write)
       7: `LUL_FLIP_COPY(u_builder.u_emit)
       8: `LUL_FLIP_COPY(u_builder.u_cand)
-      9: `LUL_FLIP_COPY(u_builder.u_busy)
-      10: `LUL_FLIP_COPY(u_queue.u_busy)
-      11: `LUL_FLIP_COPY(u_queue.u_fill)
+      9: `LUL_FLIP_COPY(u_queue.u_busy)
+      10: `LUL_FLIP_COPY(u_queue.u_fill)
       default: `LUL_FLIP_COPY(u_queue.u_waiting)
     endcase
   endtask
 
-  localparam int unsigned TmrTargets = 13;
+  localparam int unsigned TmrTargets = 12;
 
   bit upsets_on;
 
@@ -886,6 +914,42 @@ module tb_road;
       if (upsets_on) begin
         repeat ($urandom_range(65, 160)) @(posedge clk);
         if (upsets_on) flip_tmr_copy($urandom_range(0, TmrTargets - 1));
+      end
+    end
+  end
+
+  // A gate latch is flipped while the clock is high and the latch holds, and
+  // the latch takes its enable again when the clock falls. A flip from 0 gives
+  // an extra edge and a flip from 1 a short pulse.
+  int gate_flips;
+  int gate_extra_edges;
+  bit gate_upsets_on;
+
+`define LUL_FLIP_GATE(path)                                                      \
+  begin                                                                          \
+    logic value;                                                                 \
+    value = path.enable_q;                                                       \
+    gate_extra_edges += int'(!value);                                            \
+    force path.enable_q = !value;                                                \
+    #1 release path.enable_q;                                                    \
+    gate_flips++;                                                                \
+  end
+
+  task automatic flip_gate(int target);
+    case (target)
+      0: `LUL_FLIP_GATE(u_builder.u_clock_gate)
+      1: `LUL_FLIP_GATE(u_queue.u_clock_gate_header)
+      default: `LUL_FLIP_GATE(u_queue.u_clock_gate_records)
+    endcase
+  endtask
+
+  initial begin : gate_upset_source
+    gate_upsets_on = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (gate_upsets_on && ($urandom_range(0, 5) == 0)) begin
+        #2;
+        flip_gate($urandom_range(0, 2));
       end
     end
   end
@@ -1096,6 +1160,20 @@ module tb_road;
     check(upsets_done >= 20, $sformatf("tmr upsets: only %0d upsets made", upsets_done));
   endtask
 
+  // Every gated register keeps its hold multiplexer, so flipped gate latches
+  // change no word.
+  task automatic test_gate_upsets(int batches, int events_per_batch);
+    gate_flips       = 0;
+    gate_extra_edges = 0;
+    gate_upsets_on   = 1'b1;
+    test_random(batches, events_per_batch);
+    gate_upsets_on = 1'b0;
+    step(20);
+    $display("gate upsets: %0d latches flipped, %0d extra edges", gate_flips, gate_extra_edges);
+    check(gate_extra_edges >= 100, $sformatf("gate upsets: only %0d extra edges made",
+                                             gate_extra_edges));
+  endtask
+
   // A table write offered during a scan waits until that event is written out.
   task automatic test_write_during_scan();
     lul_road_t  entries  [Roads];
@@ -1136,6 +1214,150 @@ module tb_road;
         (first_word_cycles.size() == 3) && (write_accept_cycle > first_word_cycles[0]) &&
           (write_accept_cycle < first_word_cycles[2]),
         "write during scan: write not applied between the two events");
+  endtask
+
+  // A road that passed a scan is rewritten only after that event has written
+  // it out, and never waits for more than the write-out of the two events in
+  // the builder and the rest of a scan.
+  localparam int unsigned WriteWaitLimit = 2 * Roads * RecordWords + 11;
+
+  task automatic test_write_during_writeout();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         road;
+    int         waited;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(100, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(4, 0);
+    wait_idle("write-out table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < Layers; l++) place_hit(event_in, l, 99 + (l % 3), l % 2);
+
+    // road 9 rewritten while road 3 of the same event is written out
+    foreach (first_word_cycle[r]) first_word_cycle[r] = -1;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 3))) step(1);
+    write_road(9, make_road(140, 0, 1, 1'b1));
+    while (write_queue.size() != 0) step(1);
+    wait_idle("write-out road 9", 1'b1);
+    check((first_word_cycle[9] >= 0) && (write_accept_cycle > first_word_cycle[9]) &&
+          (write_accept_cycle < last_word_cycle),
+          $sformatf("write-out: road 9 taken in cycle %0d, its first word in %0d, last word in %0d",
+                    write_accept_cycle, first_word_cycle[9], last_word_cycle));
+    event_in.crossing = event_in.crossing + 1'b1;
+    send_queue.push_back(event_in);
+    wait_idle("write-out after road 9", 1'b1);
+
+    // Back-to-back events in which every road passes. Writes are offered in
+    // the first cycle of a scan, the latest road first, and at random.
+    consumer_run();
+    pop_limit          = 4;
+    consumer_percent   = 100;
+    longest_write_wait = 0;
+    write_wait         = 0;
+    for (int w = 0; w < 24; w++) begin
+      while (send_queue.size() < 3) begin
+        event_in.crossing = event_in.crossing + 1'b1;
+        send_queue.push_back(event_in);
+      end
+      if (w < 12) begin
+        waited = 0;
+        while (!u_builder.scan_start && (waited < 2000)) begin
+          @(negedge clk);
+          waited++;
+        end
+        road = (w % 2) ? 63 : $urandom_range(0, Roads - 1);
+      end else begin
+        step($urandom_range(1, 600));
+        road = $urandom_range(0, Roads - 1);
+      end
+      write_road(road, make_road(98 + $urandom_range(0, 4), $urandom_range(0, 1), 1, 1'b1));
+      while (write_queue.size() != 0) step(1);
+    end
+    wait_idle("write-out stream", 1'b1);
+    $display("write-out stream: longest held road write %0d cycles", longest_write_wait);
+    check(longest_write_wait <= WriteWaitLimit, $sformatf(
+          "write-out stream: a road write was held %0d cycles, limit %0d", longest_write_wait,
+          WriteWaitLimit));
+    check(longest_write_wait > Roads * RecordWords, $sformatf(
+          "write-out stream: longest hold %0d cycles, no write waited for two events",
+          longest_write_wait));
+    consumer_run();
+  endtask
+
+  // The configuration error at the first compare of a scan is carried in the
+  // header of every candidate of that event, whatever its level afterwards.
+  task automatic test_config_error();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         baseline;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    for (int r = 0; r < 4; r++) entries[r] = make_road(60, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(3, 0);
+    wait_idle("config error table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < 12; l++) place_hit(event_in, l, 60, l % 3 == 0);
+
+    // raised at the scan, cleared during the write-out
+    baseline     = seen_config_headers;
+    config_error = 1'b1;
+    send_queue.push_back(event_in);
+    while (!u_builder.write_q.active) step(1);
+    config_error = 1'b0;
+    wait_idle("config error at the scan", 1'b1);
+    check(seen_config_headers - baseline == 4,
+          $sformatf("config error at the scan: %0d of 4 headers flagged",
+                    seen_config_headers - baseline));
+
+    // raised only during the write-out
+    baseline = seen_config_headers;
+    event_in.crossing = event_in.crossing + 1'b1;
+    send_queue.push_back(event_in);
+    while (!u_builder.write_q.active) step(1);
+    config_error = 1'b1;
+    wait_idle("config error after the scan", 1'b1);
+    config_error = 1'b0;
+    check(seen_config_headers == baseline, "config error after the scan: a header flagged");
+  endtask
+
+  // Enabled and without events, the coarse gate and the pool gates stay
+  // closed, and a TMR copy sees only the refresh.
+  localparam int unsigned IdleCycles = 640;
+
+  int idle_data_edges;
+  int idle_header_edges;
+  int idle_records_edges;
+  int idle_copy_edges;
+  bit idle_counting;
+
+  always @(posedge u_builder.data_clk) idle_data_edges += int'(idle_counting);
+  always @(posedge u_queue.header_clk) idle_header_edges += int'(idle_counting);
+  always @(posedge u_queue.records_clk) idle_records_edges += int'(idle_counting);
+  always @(posedge u_builder.u_write.copy_clk[1]) idle_copy_edges += int'(idle_counting);
+
+  task automatic test_idle_clocks();
+    wait_idle("idle clocks", 1'b1);
+    idle_data_edges    = 0;
+    idle_header_edges  = 0;
+    idle_records_edges = 0;
+    idle_copy_edges    = 0;
+    idle_counting      = 1'b1;
+    step(IdleCycles);
+    idle_counting = 1'b0;
+    check(idle_data_edges == 0, $sformatf("idle: %0d edges of the builder's gated clock",
+                                          idle_data_edges));
+    check(idle_header_edges == 0, $sformatf("idle: %0d edges of the header clock",
+                                            idle_header_edges));
+    check(idle_records_edges == 0, $sformatf("idle: %0d edges of the record clock",
+                                             idle_records_edges));
+    check(idle_copy_edges == IdleCycles / 64, $sformatf(
+          "idle: %0d edges of a TMR copy clock, %0d refreshes expected", idle_copy_edges,
+          IdleCycles / 64));
   endtask
 
   // Events offered every cycle: both buffers fill and the write-out of one
@@ -1319,11 +1541,13 @@ module tb_road;
           end
         end
         send_queue.push_back(event_in);
+        if ($urandom_range(0, 7) == 0) config_error = !config_error;
         if ($urandom_range(0, 3) == 0) step($urandom_range(1, 40));
         while (send_queue.size() > 2) step(1);
       end
       wait_idle("random", 1'b1);
     end
+    config_error = 1'b0;
     consumer_run();
   endtask
 
@@ -1341,6 +1565,7 @@ module tb_road;
   initial begin : main
     rst_n        = 1'b0;
     config_value = '0;
+    config_error = 1'b0;
     model_busy   = '0;
     model_active = 1'b0;
     read_pending = 1'b0;
@@ -1364,14 +1589,18 @@ module tb_road;
     test_road_error();
     test_event_header();
     test_write_during_scan();
+    test_write_during_writeout();
+    test_config_error();
+    test_idle_clocks();
     test_back_to_back();
     test_pool();
     test_random(12, 40);
     test_tmr_upsets(6, 40);
+    test_gate_upsets(4, 40);
 
     check(expected_words.size() == 0, "expected words left over");
-    $display("candidates %0d, overflows %0d, stalls %0d", seen_candidates, seen_overflow,
-             stall_cycles);
+    $display("candidates %0d, overflows %0d, stalls %0d, flagged headers %0d", seen_candidates,
+             seen_overflow, stall_cycles, seen_config_headers);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
