@@ -421,6 +421,7 @@ module tb_engine;
 
       cand_header[id] = '{
           parity: 1'b0,
+          config_error: 1'b0,
           hit_count: CountWidth'($countones(mask)),
           mask: mask,
           road: RoadWidth'($urandom),
