@@ -273,6 +273,14 @@ results and R. Where R_A and R_B differ, R is the one that repeats a first resul
 so a permanently faulty lane in one barrel copy is outvoted on every road. A lone
 road spends 15 more cycles on a voted step.
 
+Each result buffer of a slot, with its head entry, has its own clock gate
+(``u_clock_gate_buffer``), opened by a result for that slot and buffer. Every
+entry keeps its write condition as a hold multiplexer, so an extra edge from an
+upset gate latch reloads the entry with its own value and never with the result
+of another unit or slot. The written and parameter-error flags of a slot have one
+gate (``u_clock_gate_flags``), opened by a result of the slot, a verdict or road
+start of the slot, or reset.
+
 The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
 upset of its head bit alone would leave a slot waiting for a head verdict that
 never comes. The result-written flags and the parameter-error flags are single

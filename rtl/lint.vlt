@@ -8,3 +8,8 @@ lint_off -rule SYNCASYNCNET -file "*/lul_ingest_layer.sv" -lines 10
 lint_off -rule MULTIDRIVEN -file "*/lul_param_store.sv" -match "*bank_q*"
 // Each TMR copy is written by its own block on its own gated clock.
 lint_off -rule MULTIDRIVEN -file "*/lul_tmr_reg.sv" -match "*copy_q*"
+// Each result buffer and each slot's flags are written on their own gated clock.
+lint_off -rule MULTIDRIVEN -file "*/lul_fault_manager.sv" -match "*step_q*"
+lint_off -rule MULTIDRIVEN -file "*/lul_fault_manager.sv" -match "*head_q*"
+lint_off -rule MULTIDRIVEN -file "*/lul_fault_manager.sv" -match "*written_q*"
+lint_off -rule MULTIDRIVEN -file "*/lul_fault_manager.sv" -match "*param_error_q*"

@@ -113,20 +113,44 @@ module lul_fault_manager
   logic            clear_first  [Slots];
   logic            clear_third  [Slots];
 
-  // results of one step, no reset because the written mask guards every read for a verdict
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < Copies; c++) begin
-      if (accept[c] && result_i[c].tag.head) begin
-        head_q[result_i[c].tag.slot][target[c]] <= '{
-            score: result_i[c].score,
-            decision: result_i[c].decision
-        };
+  // Each buffer of each slot has its own gate, opened by a result for it. The write condition
+  // stays on every entry, because an extra edge from an upset gate latch must not load the
+  // result of another unit or slot into a buffer that the vote reads.
+  for (genvar s = 0; s < Slots; s++) begin : g_buffer_slot
+    for (genvar b = 0; b < Buffers; b++) begin : g_buffer
+      logic write_step[Copies];
+      logic write_head[Copies];
+      logic buffer_enable;
+      logic buffer_clk;
+
+      always_comb begin
+        buffer_enable = 1'b0;
+        for (int c = 0; c < Copies; c++) begin
+          write_step[c] = accept[c] && (result_i[c].tag.slot == 1'(s)) && (target[c] == 2'(b))
+                          && !result_i[c].tag.head;
+          write_head[c] = accept[c] && (result_i[c].tag.slot == 1'(s)) && (target[c] == 2'(b))
+                          && result_i[c].tag.head;
+          buffer_enable |= write_step[c] || write_head[c];
+        end
       end
-      if (accept[c] && !result_i[c].tag.head) begin
-        step_q[result_i[c].tag.slot][target[c]][result_i[c].tag.unit] <= '{
-            h: result_i[c].h,
-            c: result_i[c].c
-        };
+
+      lul_clock_gate u_clock_gate_buffer (
+          .clk_i        (clk_i),
+          .enable_i     (buffer_enable),
+          .test_enable_i(1'b0),
+          .clk_o        (buffer_clk)
+      );
+
+      // no reset, the written mask guards every read for a verdict
+      always_ff @(posedge buffer_clk) begin
+        for (int c = 0; c < Copies; c++) begin
+          if (write_head[c]) begin
+            head_q[s][b] <= '{score: result_i[c].score, decision: result_i[c].decision};
+          end
+          if (write_step[c]) begin
+            step_q[s][b][result_i[c].tag.unit] <= '{h: result_i[c].h, c: result_i[c].c};
+          end
+        end
       end
     end
   end
@@ -158,7 +182,17 @@ module lul_fault_manager
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic flags_clk;
+
+    // The gate also opens in reset, so the flags are cleared without a falling reset edge.
+    lul_clock_gate u_clock_gate_flags (
+        .clk_i        (clk_i),
+        .enable_i     (touched || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (flags_clk)
+    );
+
+    always_ff @(posedge flags_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         written_q[s]     <= '{default: '0};
         param_error_q[s] <= 1'b0;
