@@ -197,6 +197,11 @@ step of every road waits one cycle more for this, while later records are
 fetched during the step before. The read tags of both stages are held in
 ``lul_tmr_reg``.
 
+The record register (13 flops) loads only on a read and is left without a gate
+of its own, because a gate there put the candidate load path (waiting list to
+the slot's pending mask) 0.91 ns past the clock in synthesis. The slot state,
+headers and records are ``lul_tmr_reg`` instances on the free clock.
+
 3. Engine
 =========
 
@@ -257,6 +262,27 @@ out zero, which gives half to even without a second carry chain.
 A lone road takes one step every 11 cycles in the barrel build and every 19 in
 the end-cap build. With both slots busy, each step of one slot fills the idle
 cycles of the other.
+
+Each MAC array and activation unit sits behind a coarse gate that opens on an
+issue, on its own busy flop or in reset, because the valid flops behind it are
+cleared by the reset. Inside, every stage register group has a gate of its own,
+listed in the following table. The groups keep their load condition as a hold
+multiplexer, and the valid and busy flops stay on the coarse clock.
+
+===============================  ========================================  ==========================
+Group                            Gate opens on                             Gate instance
+===============================  ========================================  ==========================
+Multiply stage (weights, tag)    an issue                                  ``u_clock_gate_multiply``
+Lane registers                   the first issue of a pass, the late h7    ``u_clock_gate_lanes``
+Accumulate stage (products)      multiply valid                            ``u_clock_gate_sum``
+Sum registers (gates, digits)    accumulate valid                          ``u_clock_gate_out``
+Digits of the committed c        the sums announcement                     ``u_clock_gate_digits``
+Cell and hidden stage            sums valid                                ``u_clock_gate_result``
+===============================  ========================================  ==========================
+
+The late h7 load is enabled by a single flop of the MAC array. An upset there
+affects one pass of one step, like an upset of the lane register itself, and is
+found by the compare.
 
 3.3 Redundancy
 --------------
@@ -342,7 +368,8 @@ registered loss pulse in another of 1 bit.
 ``lul_reset_sync`` has three release chains fed by ``rst_ni`` and a majority gate,
 so one upset flop neither asserts nor holds the internal reset. Register groups
 load only on their enable. The MAC arrays, activation units and road builder sit
-behind coarse ``lul_clock_gate`` instances that close while nothing is in flight.
+behind coarse ``lul_clock_gate`` instances that close while nothing is in flight,
+and the engine's stage registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
 them. They load on their enable and on a refresh strobe every 64 cycles. A load
 in a refresh cycle stores the new value, because the refresh writes the voted

@@ -118,7 +118,16 @@ module lul_activation
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  logic digits_clk;
+
+  lul_clock_gate u_clock_gate_digits (
+      .clk_i        (clk_i),
+      .enable_i     (sums_next_i.valid),
+      .test_enable_i(1'b0),
+      .clk_o        (digits_clk)
+  );
+
+  always_ff @(posedge digits_clk) begin
     if (sums_next_i.valid) cell_digits_q <= cell_digits_d;
   end
 
@@ -241,7 +250,16 @@ module lul_activation
     else if (sums_i.valid || result_valid_q) result_valid_q <= sums_i.valid;
   end
 
-  always_ff @(posedge clk_i) begin
+  logic result_clk;
+
+  lul_clock_gate u_clock_gate_result (
+      .clk_i        (clk_i),
+      .enable_i     (sums_i.valid),
+      .test_enable_i(1'b0),
+      .clk_o        (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
     if (sums_i.valid) begin
       result_tag_q         <= sums_i.tag;
       result_param_error_q <= sums_i.param_error;

@@ -183,7 +183,16 @@ module lul_mac_array
     else if (issue_i.valid || mul_valid_q) mul_valid_q <= issue_i.valid;
   end
 
-  always_ff @(posedge clk_i) begin
+  logic multiply_clk;
+
+  lul_clock_gate u_clock_gate_multiply (
+      .clk_i        (clk_i),
+      .enable_i     (issue_i.valid),
+      .test_enable_i(1'b0),
+      .clk_o        (multiply_clk)
+  );
+
+  always_ff @(posedge multiply_clk) begin
     if (issue_i.valid) begin
       mul_tag_q         <= issue_i.tag;
       mul_param_error_q <= fetch_i.error;
@@ -210,9 +219,23 @@ module lul_mac_array
 
   assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
 
-  // Activations stay for the whole step, only its first cycle loads them.
-  always_ff @(posedge clk_i) begin
-    if (issue_i.valid && issue_i.tag.step_first) input_activation_q <= input_activation;
+  // Lane registers load in the first cycle of every pass. The end-cap build thus gives pass 1
+  // its own copy of x and h, read again from the record and the committed h, so an upset of a
+  // lane register reaches one pass only and shows up in the compare.
+  logic lanes_load;
+  logic lanes_clk;
+
+  assign lanes_load = issue_i.valid && issue_i.tag.step_first;
+
+  lul_clock_gate u_clock_gate_lanes (
+      .clk_i        (clk_i),
+      .enable_i     (lanes_load || late_hidden_q),
+      .test_enable_i(1'b0),
+      .clk_o        (lanes_clk)
+  );
+
+  always_ff @(posedge lanes_clk) begin
+    if (lanes_load) input_activation_q <= input_activation;
     else if (late_hidden_q) input_activation_q[Inputs-1] <= late_hidden_value;
   end
 
@@ -257,7 +280,16 @@ module lul_mac_array
     else if (mul_valid_q || sum_valid_q) sum_valid_q <= mul_valid_q;
   end
 
-  always_ff @(posedge clk_i) begin
+  logic sum_clk;
+
+  lul_clock_gate u_clock_gate_sum (
+      .clk_i        (clk_i),
+      .enable_i     (mul_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (sum_clk)
+  );
+
+  always_ff @(posedge sum_clk) begin
     if (mul_valid_q) begin
       sum_tag_q         <= mul_tag_q;
       sum_param_error_q <= mul_param_error_q;
@@ -326,7 +358,16 @@ module lul_mac_array
     else if (sum_valid_q || out_valid_q) out_valid_q <= sum_valid_q;
   end
 
-  always_ff @(posedge clk_i) begin
+  logic out_clk;
+
+  lul_clock_gate u_clock_gate_out (
+      .clk_i        (clk_i),
+      .enable_i     (sum_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
     if (sum_valid_q) begin
       out_tag_q         <= sum_tag_q;
       out_param_error_q <= sum_param_error_q;

@@ -319,10 +319,11 @@ module lul_top
     logic activation_clk;
     logic activation_busy;
 
-    // coarse gates, closed while no issue is in flight
+    // Coarse gates, closed while no issue is in flight. They open in reset as well, because
+    // the valid flops behind them are cleared by it.
     lul_clock_gate u_mac_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (issue.valid | mac_busy),
+      .enable_i     (issue.valid | mac_busy | !rst_n),
       .test_enable_i(1'b0),
       .clk_o        (mac_clk)
     );
@@ -349,7 +350,7 @@ module lul_top
 
     lul_clock_gate u_activation_clock_gate (
       .clk_i        (clk_i),
-      .enable_i     (sums_next[copy].valid | sums[copy].valid | activation_busy),
+      .enable_i     (sums_next[copy].valid | sums[copy].valid | activation_busy | !rst_n),
       .test_enable_i(1'b0),
       .clk_o        (activation_clk)
     );

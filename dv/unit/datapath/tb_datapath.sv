@@ -96,7 +96,7 @@ module tb_datapath;
 
   lul_clock_gate u_mac_clock_gate (
       .clk_i        (clk),
-      .enable_i     (issue.valid | mac_busy),
+      .enable_i     (issue.valid | mac_busy | !rst_n),
       .test_enable_i(1'b0),
       .clk_o        (mac_clk)
   );
@@ -117,7 +117,7 @@ module tb_datapath;
 
   lul_clock_gate u_activation_clock_gate (
       .clk_i        (clk),
-      .enable_i     (sums_next.valid | sums.valid | activation_busy),
+      .enable_i     (sums_next.valid | sums.valid | activation_busy | !rst_n),
       .test_enable_i(1'b0),
       .clk_o        (activation_clk)
   );
