@@ -232,11 +232,16 @@ t+5      compare               full compare of both buffers and commit
 =======  ====================  ====================================================================
 
 The lane inputs (x0 to x3 and h0 to h7) load unrotated into 12 registers in the
-first cycle of a step, and the rotation is applied at the multiplier inputs. Unit
-7's h reaches the result buffer at the end of t+4, the cycle in which unit 0 of the
-same road's next step issues. That issue loads the other inputs as usual, and in
-the multiply stage of its first cycle unit 7 is read from the result buffer and
-loaded into its lane register for the rest of the step. The recurrence loop
+first cycle of every pass, and the rotation is applied at the multiplier inputs.
+Pass 0 of a running road takes h from the result buffer of the previous step. Pass
+1 of the end-cap build reads x again from the slot's record register and h from
+the committed state, which holds the previous step by then. An upset of a lane
+register therefore reaches one pass only and is found by the compare.
+
+Unit 7's h reaches the result buffer at the end of t+4, the cycle in which unit 0
+of the same road's next step issues. That issue loads the other inputs as usual,
+and in the multiply stage of its first cycle unit 7 is read from the result
+buffer and loaded into its lane register for the rest of the step. The recurrence loop
 therefore stays at four cycles from the issue of unit 7 to the issue of unit 0 of
 the next step, and no path runs from the hidden stage into the lane registers. The next step issues
 before its predecessor is compared. A mismatch squashes it by advancing the slot's

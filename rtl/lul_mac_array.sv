@@ -412,9 +412,20 @@ module lul_mac_array
     else if (issue_i.valid && issue_i.tag.step_first) activation_loaded_q <= 1'b1;
   end
 
+  // pass whose first issue loaded the lane registers
+  logic [1:0] lanes_pass_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lanes_load) lanes_pass_q <= issue_i.tag.pass;
+  end
+
   // The disable condition reads the asynchronous reset as data, which is harmless in
   // simulation-only code.
   /* verilator lint_off SYNCASYNCNET */
+
+  pass_loads_own_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i.valid && !issue_i.tag.step_first |-> issue_i.tag.pass == lanes_pass_q);
 
   busy_matches_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,6 +33,8 @@ module tb_datapath;
     logic                   hold_state;    // c and threshold held for a rotation group
     int                     group;
     int                     index;
+    int                     upset_lane;    // lane register flipped in this issue's multiply cycle
+    int                     upset_bit;
   } plan_t;
 
   // an expected output and the cycle it is due in
@@ -434,6 +436,7 @@ module tb_datapath;
     entry            = '0;
     entry.hold_state = hold;
     entry.group      = -1;
+    entry.upset_lane = -1;
     return entry;
   endfunction
 
@@ -576,6 +579,86 @@ module tb_datapath;
     if (group >= 0) push_gap(5, 1'b1);
   endfunction
 
+  // An end-cap step, pass 0 at rotation 0 and pass 1 at rotation 1, with one lane register bit
+  // flipped during pass 0. The flip must reach the rest of pass 0 and nothing of pass 1.
+  function automatic void plan_lane_upset();
+    plan_t    entry;
+    plan_t    step[$];
+    lul_tag_t tag;
+    int       upset_unit;
+
+    tag       = '0;
+    tag.slot  = 1'($urandom());
+    tag.gen   = 2'($urandom());
+    tag.bank  = 1'($urandom());
+    tag.h_src = ($urandom_range(0, 1) == 0) ? HSrcLatest : HSrcCommitted;
+
+    // The flip reaches the units after upset_unit, so unit 7 is left out.
+    upset_unit = $urandom_range(0, Units - 2);
+    push_gap($urandom_range(0, 4), 1'b0);
+
+    for (int n = 0; n < Units; n++) begin
+      entry                 = idle_entry(1'b0);
+      entry.valid           = 1'b1;
+      entry.tag             = tag;
+      entry.tag.unit        = UnitWidth'(n);
+      entry.tag.step_first  = (n == 0);
+      entry.drive_inputs    = (n == 0);
+      entry.x               = record_x($urandom_range(0, 63));
+      entry.h               = random_h();
+      entry.write_row       = 1'b1;
+      entry.row_data        = random_row();
+      entry.index           = n;
+      step.push_back(entry);
+    end
+    for (int n = 1; n < Units; n++) begin
+      step[n].x = step[0].x;
+      step[n].h = step[0].h;
+    end
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int n = 0; n < Units; n++) begin
+        entry              = step[n];
+        entry.tag.pass     = 2'(pass);
+        entry.tag.rotation = 2'(pass);
+        if (pass == 1) entry.tag.h_src = HSrcCommitted;
+        if (pass == 0 && n == upset_unit) begin
+          entry.upset_lane = $urandom_range(0, Inputs - 1);
+          entry.upset_bit  = $urandom_range(0, ActWidth - 1);
+        end
+        plan_queue.push_back(entry);
+      end
+    end
+    push_gap(5, 1'b0);
+  endfunction
+
+  // ==========================================================================
+  // Lane register upsets
+  // ==========================================================================
+
+  bit          upset_pending = 1'b0;
+  int          upset_lane;
+  int          upset_bit;
+  bit          upset_compare = 1'b0;
+  int unsigned cover_lane_upset = 0;
+  int unsigned cover_lane_upset_seen = 0;
+
+  function automatic void flip_model(input int lane, input int position);
+    logic [ActWidth-1:0] value;
+    value = ActWidth'(activation_model[lane]);
+    value[position] = !value[position];
+    activation_model[lane] = longint'($signed(value));
+  endfunction
+
+  // deposit in the middle of a multiply cycle
+  always @(negedge clk) begin
+    if (upset_pending) begin
+      u_mac_array.input_activation_q[upset_lane][upset_bit] =
+          !u_mac_array.input_activation_q[upset_lane][upset_bit];
+      upset_pending = 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Checks of one cycle
   // ==========================================================================
@@ -638,6 +721,26 @@ module tb_datapath;
         activation_model[Inputs-1] = longint'($signed(h_latest[deferred.tag.slot][Units-1]));
       end
       sums_queue.push_back(expect_sums(deferred, deferred_row, deferred_due));
+      if (upset_compare) begin
+        expected_sums = sums_queue[$];
+        flip_model(upset_lane, upset_bit);
+        if (expect_sums(deferred, deferred_row, deferred_due).sums.gate
+            != expected_sums.sums.gate) begin
+          cover_lane_upset_seen++;
+        end
+        flip_model(upset_lane, upset_bit);
+        upset_compare = 1'b0;
+      end
+
+      // The next issue multiplies in this cycle, so the flip at the coming falling edge is its own.
+      if (deferred.upset_lane >= 0) begin
+        upset_lane    = deferred.upset_lane;
+        upset_bit     = deferred.upset_bit;
+        upset_pending = 1'b1;
+        upset_compare = 1'b1;
+        flip_model(upset_lane, upset_bit);
+        cover_lane_upset++;
+      end
       deferred_valid = 1'b0;
     end
 
@@ -742,7 +845,10 @@ module tb_datapath;
     logic       [ScoreWidth-1:0]               threshold_next;
     lul_c_vec_t                                c_next         [Slots];
 
-    if (running && plan_queue.size() == 0) plan_step();
+    if (running && plan_queue.size() == 0) begin
+      if ($urandom_range(0, 9) == 0) plan_lane_upset();
+      else plan_step();
+    end
     entry = (plan_queue.size() != 0) ? plan_queue.pop_front() : idle_entry(1'b0);
 
     // issue, X while idle
@@ -887,6 +993,7 @@ module tb_datapath;
           "a rotation not reached");
     check(cover_rotation_compare > 0, "no rotation group compared");
     check(cover_gate_closed > 0 && cover_issue_after_close > 0, "clock gate never closed");
+    check(cover_lane_upset_seen > 0, "no lane register upset changed a sum");
 
     $display("coverage: sigmoid %0d/%0d/%0d/%0d tanh %0d/%0d/%0d/%0d", cover_sigmoid_edge_low,
              cover_sigmoid_edge_high, cover_sigmoid_below, cover_sigmoid_above,
@@ -901,6 +1008,8 @@ module tb_datapath;
     $display("coverage: rotations %0d/%0d/%0d compared %0d gate closed %0d issues after close %0d",
              cover_rotation[0], cover_rotation[1], cover_rotation[2], cover_rotation_compare,
              cover_gate_closed, cover_issue_after_close);
+    $display("coverage: lane upsets %0d, %0d of them changed a sum", cover_lane_upset,
+             cover_lane_upset_seen);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
