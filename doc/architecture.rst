@@ -309,8 +309,9 @@ Each result buffer of a slot, with its head entry, has its own clock gate
 entry keeps its write condition as a hold multiplexer, so an extra edge from an
 upset gate latch reloads the entry with its own value and never with the result
 of another unit or slot. The written and parameter-error flags of a slot have one
-gate (``u_clock_gate_flags``), opened by a result of the slot, a verdict or road
-start of the slot, or reset.
+gate (``u_clock_gate_flags``), opened by any result or road start of the slot, any
+commit cycle, or reset. The gate enable leaves out the generation compare of the
+verdict, which lies on the path from the commit register to the slot state.
 
 The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
 upset of its head bit alone would leave a slot waiting for a head verdict that

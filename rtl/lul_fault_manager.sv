@@ -112,6 +112,8 @@ module lul_fault_manager
   logic            param_error_d[Slots];
   logic            clear_first  [Slots];
   logic            clear_third  [Slots];
+  commit_t         commit_q;
+  commit_t         commit_d;
 
   // Each buffer of each slot has its own gate, opened by a result for it. The write condition
   // stays on every entry, because an extra edge from an upset gate latch must not load the
@@ -182,12 +184,23 @@ module lul_fault_manager
       end
     end
 
+    logic flags_enable;
     logic flags_clk;
 
-    // The gate also opens in reset, so the flags are cleared without a falling reset edge.
+    // The gate opens on every result and road start of the slot, every commit cycle and in
+    // reset. This superset of touched keeps the generation compare of the verdict, which lies on
+    // the slowest path of the engine, off the gate enable.
+    always_comb begin
+      flags_enable = commit_q.valid || (road_start_valid_i && (road_start_slot_i == 1'(s)))
+                     || !rst_ni;
+      for (int c = 0; c < Copies; c++) begin
+        if (result_i[c].valid && (result_i[c].tag.slot == 1'(s))) flags_enable = 1'b1;
+      end
+    end
+
     lul_clock_gate u_clock_gate_flags (
         .clk_i        (clk_i),
-        .enable_i     (touched || !rst_ni),
+        .enable_i     (flags_enable),
         .test_enable_i(1'b0),
         .clk_o        (flags_clk)
     );
@@ -206,9 +219,6 @@ module lul_fault_manager
   // ==========================================================================
   // Commit cycle
   // ==========================================================================
-
-  commit_t commit_q;
-  commit_t commit_d;
 
   // Copies run in lockstep, so copy 0 names the step unless it was dropped.
   always_comb begin
