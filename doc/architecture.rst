@@ -267,6 +267,11 @@ step of every road waits one cycle more for this, while later records are
 fetched during the step before. The read tags of both stages are held in
 ``lul_tmr_reg``.
 
+The record register (13 flops) loads only on a read and is left without a gate
+of its own, because a gate there put the candidate load path (waiting list to
+the slot's pending mask) 0.91 ns past the clock in synthesis. The slot state,
+headers and records are ``lul_tmr_reg`` instances on the free clock.
+
 3. Engine
 =========
 
@@ -297,11 +302,16 @@ t+5      compare               full compare of both buffers and commit
 =======  ====================  ====================================================================
 
 The lane inputs (x0 to x3 and h0 to h7) load unrotated into 12 registers in the
-first cycle of a step, and the rotation is applied at the multiplier inputs. Unit
-7's h reaches the result buffer at the end of t+4, the cycle in which unit 0 of the
-same road's next step issues. That issue loads the other inputs as usual, and in
-the multiply stage of its first cycle unit 7 is read from the result buffer and
-loaded into its lane register for the rest of the step. The recurrence loop
+first cycle of every pass, and the rotation is applied at the multiplier inputs.
+Pass 0 of a running road takes h from the result buffer of the previous step. Pass
+1 of the end-cap build reads x again from the slot's record register and h from
+the committed state, which holds the previous step by then. An upset of a lane
+register therefore reaches one pass only and is found by the compare.
+
+Unit 7's h reaches the result buffer at the end of t+4, the cycle in which unit 0
+of the same road's next step issues. That issue loads the other inputs as usual,
+and in the multiply stage of its first cycle unit 7 is read from the result
+buffer and loaded into its lane register for the rest of the step. The recurrence loop
 therefore stays at four cycles from the issue of unit 7 to the issue of unit 0 of
 the next step, and no path runs from the hidden stage into the lane registers. The next step issues
 before its predecessor is compared. A mismatch squashes it by advancing the slot's
@@ -328,6 +338,27 @@ A lone road takes one step every 11 cycles in the barrel build and every 19 in
 the end-cap build. With both slots busy, each step of one slot fills the idle
 cycles of the other.
 
+Each MAC array and activation unit sits behind a coarse gate that opens on an
+issue, on its own busy flop or in reset, because the valid flops behind it are
+cleared by the reset. Inside, every stage register group has a gate of its own,
+listed in the following table. The groups keep their load condition as a hold
+multiplexer, and the valid and busy flops stay on the coarse clock.
+
+===============================  ========================================  ==========================
+Group                            Gate opens on                             Gate instance
+===============================  ========================================  ==========================
+Multiply stage (weights, tag)    an issue                                  ``u_clock_gate_multiply``
+Lane registers                   the first issue of a pass, the late h7    ``u_clock_gate_lanes``
+Accumulate stage (products)      multiply valid                            ``u_clock_gate_sum``
+Sum registers (gates, digits)    accumulate valid                          ``u_clock_gate_out``
+Digits of the committed c        the sums announcement                     ``u_clock_gate_digits``
+Cell and hidden stage            sums valid                                ``u_clock_gate_result``
+===============================  ========================================  ==========================
+
+The late h7 load is enabled by a single flop of the MAC array. An upset there
+affects one pass of one step, like an upset of the lane register itself, and is
+found by the compare.
+
 3.3 Redundancy
 --------------
 
@@ -342,6 +373,15 @@ the third-pass results. The vote takes the bitwise majority of the two first
 results and R. Where R_A and R_B differ, R is the one that repeats a first result,
 so a permanently faulty lane in one barrel copy is outvoted on every road. A lone
 road spends 15 more cycles on a voted step.
+
+Each result buffer of a slot, with its head entry, has its own clock gate
+(``u_clock_gate_buffer``), opened by a result for that slot and buffer. Every
+entry keeps its write condition as a hold multiplexer, so an extra edge from an
+upset gate latch reloads the entry with its own value and never with the result
+of another unit or slot. The written and parameter-error flags of a slot have one
+gate (``u_clock_gate_flags``), opened by any result or road start of the slot, any
+commit cycle, or reset. The gate enable leaves out the generation compare of the
+verdict, which lies on the path from the commit register to the slot state.
 
 The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
 upset of its head bit alone would leave a slot waiting for a head verdict that
@@ -428,7 +468,8 @@ gate latch reloads the entry's own code word rather than the word being pushed.
 ``lul_reset_sync`` has three release chains fed by ``rst_ni`` and a majority gate,
 so one upset flop neither asserts nor holds the internal reset. Register groups
 load only on their enable. The MAC arrays, activation units and road builder sit
-behind coarse ``lul_clock_gate`` instances that close while nothing is in flight.
+behind coarse ``lul_clock_gate`` instances that close while nothing is in flight,
+and the engine's stage registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
 them. They load on their enable and on a refresh strobe every 64 cycles. A load
 in a refresh cycle stores the new value, because the refresh writes the voted

@@ -112,21 +112,47 @@ module lul_fault_manager
   logic            param_error_d[Slots];
   logic            clear_first  [Slots];
   logic            clear_third  [Slots];
+  commit_t         commit_q;
+  commit_t         commit_d;
 
-  // results of one step, no reset because the written mask guards every read for a verdict
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < Copies; c++) begin
-      if (accept[c] && result_i[c].tag.head) begin
-        head_q[result_i[c].tag.slot][target[c]] <= '{
-            score: result_i[c].score,
-            decision: result_i[c].decision
-        };
+  // Each buffer of each slot has its own gate, opened by a result for it. The write condition
+  // stays on every entry, because an extra edge from an upset gate latch must not load the
+  // result of another unit or slot into a buffer that the vote reads.
+  for (genvar s = 0; s < Slots; s++) begin : g_buffer_slot
+    for (genvar b = 0; b < Buffers; b++) begin : g_buffer
+      logic write_step[Copies];
+      logic write_head[Copies];
+      logic buffer_enable;
+      logic buffer_clk;
+
+      always_comb begin
+        buffer_enable = 1'b0;
+        for (int c = 0; c < Copies; c++) begin
+          write_step[c] = accept[c] && (result_i[c].tag.slot == 1'(s)) && (target[c] == 2'(b))
+                          && !result_i[c].tag.head;
+          write_head[c] = accept[c] && (result_i[c].tag.slot == 1'(s)) && (target[c] == 2'(b))
+                          && result_i[c].tag.head;
+          buffer_enable |= write_step[c] || write_head[c];
+        end
       end
-      if (accept[c] && !result_i[c].tag.head) begin
-        step_q[result_i[c].tag.slot][target[c]][result_i[c].tag.unit] <= '{
-            h: result_i[c].h,
-            c: result_i[c].c
-        };
+
+      lul_clock_gate u_clock_gate_buffer (
+          .clk_i        (clk_i),
+          .enable_i     (buffer_enable),
+          .test_enable_i(1'b0),
+          .clk_o        (buffer_clk)
+      );
+
+      // no reset, the written mask guards every read for a verdict
+      always_ff @(posedge buffer_clk) begin
+        for (int c = 0; c < Copies; c++) begin
+          if (write_head[c]) begin
+            head_q[s][b] <= '{score: result_i[c].score, decision: result_i[c].decision};
+          end
+          if (write_step[c]) begin
+            step_q[s][b][result_i[c].tag.unit] <= '{h: result_i[c].h, c: result_i[c].c};
+          end
+        end
       end
     end
   end
@@ -158,7 +184,28 @@ module lul_fault_manager
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic flags_enable;
+    logic flags_clk;
+
+    // The gate opens on every result and road start of the slot, every commit cycle and in
+    // reset. This superset of touched keeps the generation compare of the verdict, which lies on
+    // the slowest path of the engine, off the gate enable.
+    always_comb begin
+      flags_enable = commit_q.valid || (road_start_valid_i && (road_start_slot_i == 1'(s)))
+                     || !rst_ni;
+      for (int c = 0; c < Copies; c++) begin
+        if (result_i[c].valid && (result_i[c].tag.slot == 1'(s))) flags_enable = 1'b1;
+      end
+    end
+
+    lul_clock_gate u_clock_gate_flags (
+        .clk_i        (clk_i),
+        .enable_i     (flags_enable),
+        .test_enable_i(1'b0),
+        .clk_o        (flags_clk)
+    );
+
+    always_ff @(posedge flags_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         written_q[s]     <= '{default: '0};
         param_error_q[s] <= 1'b0;
@@ -172,9 +219,6 @@ module lul_fault_manager
   // ==========================================================================
   // Commit cycle
   // ==========================================================================
-
-  commit_t commit_q;
-  commit_t commit_d;
 
   // Copies run in lockstep, so copy 0 names the step unless it was dropped.
   always_comb begin
