@@ -434,15 +434,19 @@ ALARM_MASK fails its parity, a mask of zero is used, because an upset of the mas
 could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
 A read of ALARM_MASK still returns the stored value.
 
-Only the voted ENABLE and THRESHOLD copies and the gate latches see every clock
-edge in idle. The other registers sit behind the clock gates of the following
-table and keep their enables in their own blocks. Every gate also opens while
+Only the gate cells see every clock edge in idle, and the voted ENABLE and
+THRESHOLD copies see the refresh. The 56 counters share one gate per source
+unit rather than one each, to keep the number of gate cells clocked in idle
+small. The registers sit behind the clock gates of the following table and keep
+their enables in their own blocks. Every gate also opens while
 the reset is asserted.
 
 ===============================  =======================================  ============================================
 Gate                             Registers                                Opened by
 ===============================  =======================================  ============================================
-``u_clock_gate_counter``         one counter, 56 instances                its increment, the registered CLEAR
+``u_clock_gate_counter``         the counters of one source, 6 instances  any increment of the group, the registered
+                                 (ingest, pool, engine, parameter store,  CLEAR
+                                 output, configuration)
 ``u_clock_gate_status``          registered status pulses                 a change of the status input
 ``u_clock_gate_config``          parity-guarded fields, parity bits       an accepted write of a guarded field
 ``u_clock_gate_stage``           staged ORBIT, CRC and road bytes         an accepted write of a staged byte

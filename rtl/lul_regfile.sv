@@ -193,20 +193,53 @@ module lul_regfile
     count_increment[CounterConfigPar]   = increment_t'(config_rise_q);
   end
 
-  // Each counter has its own gate, opened by its increment or the clear. A
-  // clear wins over an increment in the same cycle.
-  for (genvar i = 0; i < Counters; i++) begin : g_counter
-    logic   counter_clk;
-    count_t count_q;
+  // Counters share a gate per source unit, opened by any increment of the
+  // group or by the clear. One gate per counter would leave 56 gate cells
+  // clocked in idle for counters that rarely move.
+  localparam int unsigned GroupIngest = 0;
+  localparam int unsigned GroupPool = 1;
+  localparam int unsigned GroupEngine = 2;
+  localparam int unsigned GroupParam = 3;
+  localparam int unsigned GroupOutput = 4;
+  localparam int unsigned GroupConfig = 5;
+  localparam int unsigned Groups = 6;
 
+  function automatic int unsigned counter_group(int unsigned counter);
+    if (counter <= CounterLapped) return GroupIngest;
+    if (counter <= CounterEventPar) return GroupPool;
+    if (counter == CounterParamDbl || counter == CounterParamSgl) return GroupParam;
+    if (counter == CounterScrubCorr || counter == CounterScrubDbl) return GroupParam;
+    if (counter == CounterDecisions) return GroupOutput;
+    if (counter == CounterConfigPar) return GroupConfig;
+    return GroupEngine;
+  endfunction
+
+  logic [Groups-1:0] group_active;
+  logic [Groups-1:0] group_clk;
+
+  always_comb begin
+    group_active = '0;
+    for (int i = 0; i < Counters; i++) begin
+      if (count_increment[i] != '0) group_active[counter_group(i)] = 1'b1;
+    end
+  end
+
+  for (genvar g = 0; g < Groups; g++) begin : g_counter_group
     lul_clock_gate u_clock_gate_counter (
         .clk_i        (clk_i),
-        .enable_i     (counter_clear_q || (count_increment[i] != '0) || !rst_ni),
+        .enable_i     (counter_clear_q || group_active[g] || !rst_ni),
         .test_enable_i(1'b0),
-        .clk_o        (counter_clk)
+        .clk_o        (group_clk[g])
     );
+  end
 
-    always_ff @(posedge counter_clk or negedge rst_ni) begin
+  // A clear wins over an increment in the same cycle.
+  for (genvar i = 0; i < Counters; i++) begin : g_counter
+    localparam int unsigned Group = counter_group(i);
+
+    count_t count_q;
+
+    always_ff @(posedge group_clk[Group] or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q <= '0;
       end else if (counter_clear_q) begin

@@ -1048,10 +1048,10 @@ module tb_i2c;
   endtask
 
   // gate latches of the idle check, sampled at the rising edge they pass or stop
-  logic [55:0] counter_gate_open;
+  logic [5:0] counter_gate_open;
 
-  for (genvar i = 0; i < 56; i++) begin : g_counter_gate
-    assign counter_gate_open[i] = u_regfile.g_counter[i].u_clock_gate_counter.enable_q;
+  for (genvar g = 0; g < 6; g++) begin : g_counter_gate
+    assign counter_gate_open[g] = u_regfile.g_counter_group[g].u_clock_gate_counter.enable_q;
   end
 
   function automatic int unsigned quiet_gates_open();
