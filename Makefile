@@ -20,7 +20,7 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units model tests tests-vl accuracy mutants upsets synth ci clean
+.PHONY: all lint elab test units model tests tests-vl accuracy mutants upsets formal synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -58,6 +58,17 @@ unit-%:
 	$(BUILD)/unit/$*/vl/tb +verilator+seed+$(SEED) > $(BUILD)/unit/$*/vl.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$*/vl.log; exit 1)
 	@grep -E "passed|failed" $(BUILD)/unit/$*/vl.log | tail -1
+
+# -----------------------------------------------------------------------------
+# Formal proofs at small sizes
+# -----------------------------------------------------------------------------
+
+FORMAL_PROOFS := tmr_reg
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	bash dv/formal/run.sh $* $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Top-level tests
@@ -145,7 +156,7 @@ upsets:
 	  --jobs $(JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
 	  --verilator "$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps"
 
-ci: lint elab test upsets mutants
+ci: lint elab test formal upsets mutants
 
 # -----------------------------------------------------------------------------
 # Power of the synthesized netlist, outside CI
