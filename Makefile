@@ -63,7 +63,7 @@ unit-%:
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
 
-FORMAL_PROOFS := tmr_reg
+FORMAL_PROOFS := tmr_reg fifo
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -10,4 +10,5 @@ rtl/prim/lul_secded_dec.sv
 rtl/prim/lul_crc16.sv
 rtl/lul_output.sv
 dv/formal/lul_tmr_reg_sva.sv
+dv/formal/lul_fifo_sva.sv
 dv/unit/prim/tb_prim.sv

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS lul_fifo.sv lul_fifo_formal.sv --top lul_fifo_formal
+prep -top lul_fifo_formal
+
+[files]
+rtl/prim/lul_fifo.sv
+dv/formal/lul_fifo_formal.sv
