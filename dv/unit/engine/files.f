@@ -1,4 +1,5 @@
 rtl/lul_pkg.sv
+rtl/prim/lul_clock_gate.sv
 rtl/prim/lul_tmr_reg.sv
 rtl/lul_sequencer_slot.sv
 rtl/lul_sequencer.sv
