@@ -63,7 +63,7 @@ unit-%:
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
 
-FORMAL_PROOFS := tmr_reg fifo
+FORMAL_PROOFS := tmr_reg fifo candidate_queue
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -4,4 +4,5 @@ rtl/prim/lul_tmr_reg.sv
 rtl/prim/lul_clock_gate.sv
 rtl/lul_road_builder.sv
 rtl/lul_candidate_queue.sv
+dv/formal/lul_candidate_queue_sva.sv
 dv/unit/road/tb_road.sv
