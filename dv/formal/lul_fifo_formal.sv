@@ -135,7 +135,9 @@ module lul_fifo_formal (
       p_data_b : assert (!leave_b || data == data_b_q);
       p_held_a : assert (state_a_q != Inside || ahead_a_q < count_q);
       p_held_b : assert (state_b_q != Inside || ahead_b_q < count_q);
-      p_order : assert (state_a_q != Inside || state_b_q != Gone);
+      p_state : assert (state_a_q != 2'd3 && state_b_q != 2'd3);
+      p_pair : assert (state_b_q == Idle || state_a_q != Idle);
+      p_order : assert (state_b_q != Gone || state_a_q == Gone);
       p_order_inside : assert (state_a_q != Inside || state_b_q != Inside ||
                                ahead_a_q < ahead_b_q);
     end
