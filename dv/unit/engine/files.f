@@ -4,4 +4,5 @@ rtl/prim/lul_tmr_reg.sv
 rtl/lul_sequencer_slot.sv
 rtl/lul_sequencer.sv
 rtl/lul_fault_manager.sv
+dv/formal/lul_fault_manager_sva.sv
 dv/unit/engine/tb_engine.sv

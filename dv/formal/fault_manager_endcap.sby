@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS lul_pkg.sv lul_tmr_reg_single.sv lul_fault_manager.sv lul_fault_manager_formal.sv -G Endcap=1 --top lul_fault_manager_formal
+prep -top lul_fault_manager_formal
+
+[files]
+rtl/lul_pkg.sv
+dv/formal/lul_tmr_reg_single.sv
+rtl/lul_fault_manager.sv
+dv/formal/lul_fault_manager_formal.sv
