@@ -63,7 +63,7 @@ unit-%:
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
 
-FORMAL_PROOFS := tmr_reg fifo candidate_queue fault_manager fault_manager_endcap
+FORMAL_PROOFS := tmr_reg fifo ingest_layer candidate_queue fault_manager fault_manager_endcap
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -1,0 +1,230 @@
+// ============================================================================
+// lul_ingest_layer_formal.sv : elastic FIFO harness with two tracked hits
+// ============================================================================
+
+module lul_ingest_layer_formal (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               refresh_i,
+    input logic               valid_i,
+    input lul_pkg::lul_hit_t  hit_i,
+    input lul_pkg::crossing_t orbit_i,
+    input lul_pkg::crossing_t open_i,
+    input lul_pkg::crossing_t open_next_i,
+    input logic               open_move_i,
+    input lul_pkg::crossing_t counter_i,
+    input logic               counter_low_i,
+    input logic               close_i,
+    input logic               lap_i,
+    input logic               flush_i,
+    input logic               track_i
+);
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    Idle   = 2'd0,
+    Inside = 2'd1,
+    Gone   = 2'd2
+  } track_e;
+
+  logic                    match;
+  logic                    hit_valid;
+  lul_pkg::lul_event_hit_t hit;
+  logic                    draining;
+  logic                    late;
+  logic                    order;
+  logic                    overflow;
+  logic                    discard;
+  logic                    flush;
+  logic                    ecc_error;
+  logic                    corrected;
+
+  lul_ingest_layer #(
+      .Depth(Depth)
+  ) u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .refresh_i    (refresh_i),
+      .valid_i      (valid_i),
+      .hit_i        (hit_i),
+      .orbit_i      (orbit_i),
+      .open_i       (open_i),
+      .open_next_i  (open_next_i),
+      .open_move_i  (open_move_i),
+      .counter_i    (counter_i),
+      .counter_low_i(counter_low_i),
+      .close_i      (close_i),
+      .lap_i        (lap_i),
+      .flush_i      (flush_i),
+      .match_o      (match),
+      .hit_valid_o  (hit_valid),
+      .hit_o        (hit),
+      .draining_o   (draining),
+      .late_o       (late),
+      .order_o      (order),
+      .overflow_o   (overflow),
+      .discard_o    (discard),
+      .flush_o      (flush),
+      .ecc_error_o  (ecc_error),
+      .corrected_o  (corrected)
+  );
+
+  // ==========================================================================
+  // Handshake seen at the ports
+  // ==========================================================================
+
+  // A hit is taken unless one of the three drop pulses names it, and a head
+  // leaves with a flush pulse or at a close with a hit, discard or error.
+  logic   started_q = 1'b0;
+  logic   push;
+  logic   pop;
+  count_t count_q;
+  count_t ahead;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  assign push  = valid_i && !late && !order && !overflow;
+  assign pop   = draining || (close_i && (hit_valid || discard || ecc_error));
+  assign ahead = count_q - count_t'(pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) count_q <= '0;
+    else count_q <= count_q + count_t'(push) - count_t'(pop);
+  end
+
+  // ==========================================================================
+  // Tracked hits
+  // ==========================================================================
+
+  track_e            state_a_q;
+  track_e            state_b_q;
+  lul_pkg::lul_hit_t data_a_q;
+  lul_pkg::lul_hit_t data_b_q;
+  count_t            ahead_a_q;
+  count_t            ahead_b_q;
+  logic              take_a;
+  logic              take_b;
+  logic              leave_a;
+  logic              leave_b;
+
+  assign take_a  = push && track_i && state_a_q == Idle;
+  assign take_b  = push && track_i && state_a_q != Idle && state_b_q == Idle;
+  assign leave_a = pop && state_a_q == Inside && ahead_a_q == '0;
+  assign leave_b = pop && state_b_q == Inside && ahead_b_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_a_q <= Idle;
+      state_b_q <= Idle;
+      data_a_q  <= '0;
+      data_b_q  <= '0;
+      ahead_a_q <= '0;
+      ahead_b_q <= '0;
+    end else begin
+      if (take_a) begin
+        state_a_q <= Inside;
+        data_a_q  <= hit_i;
+        ahead_a_q <= ahead;
+      end else if (leave_a) begin
+        state_a_q <= Gone;
+      end else if (pop && state_a_q == Inside) begin
+        ahead_a_q <= ahead_a_q - 1'b1;
+      end
+
+      if (take_b) begin
+        state_b_q <= Inside;
+        data_b_q  <= hit_i;
+        ahead_b_q <= ahead;
+      end else if (leave_b) begin
+        state_b_q <= Gone;
+      end else if (pop && state_b_q == Inside) begin
+        ahead_b_q <= ahead_b_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // The head is read through its decoder, and a leaving hit that matched
+  // must also appear whole on hit_o.
+  logic                    expect_a;
+  logic                    expect_b;
+  lul_pkg::lul_event_hit_t sent;
+
+  assign expect_a = leave_a && hit_valid;
+  assign expect_b = leave_b && hit_valid;
+
+  always_comb begin
+    sent        = '0;
+    sent.straw  = expect_a ? data_a_q.straw : data_b_q.straw;
+    sent.drift  = expect_a ? data_a_q.drift : data_b_q.drift;
+    sent.tot    = expect_a ? data_a_q.tot : data_b_q.tot;
+    sent.ht     = expect_a ? data_a_q.ht : data_b_q.ht;
+    sent.parity = ^{sent.straw, sent.drift, sent.tot, sent.ht};
+  end
+
+  // Where each tracked hit sits, as its code word: in the head register
+  // with nothing ahead of it, else in the store behind the read pointer.
+  // These also carry the induction.
+  typedef logic [lul_pkg::HitCodeBits-1:0] code_t;
+  typedef logic [$clog2(Depth)-1:0] ptr_t;
+
+  code_t code_a;
+  code_t code_b;
+  ptr_t  slot_a;
+  ptr_t  slot_b;
+
+  lul_secded_enc #(
+      .DataWidth(32)
+  ) u_enc_a (
+      .data_i(data_a_q),
+      .code_o(code_a)
+  );
+
+  lul_secded_enc #(
+      .DataWidth(32)
+  ) u_enc_b (
+      .data_i(data_b_q),
+      .code_o(code_b)
+  );
+
+  assign slot_a = u_dut.control_q.read_ptr + ptr_t'(ahead_a_q) - 1'b1;
+  assign slot_b = u_dut.control_q.read_ptr + ptr_t'(ahead_b_q) - 1'b1;
+
+  always_comb begin
+    if (started_q && rst_ni) begin
+      p_pop : assert (pop == u_dut.pop);
+      p_push : assert (push == u_dut.push);
+      p_count : assert (u_dut.count == count_q);
+      p_depth : assert (count_q <= count_t'(Depth));
+      p_drain : assert (u_dut.drain <= count_q);
+      p_store : assert (u_dut.head_valid || u_dut.store_empty);
+      p_flags : assert (u_dut.head_valid || (!u_dut.match_q && !u_dut.double_q && !u_dut.stale_q));
+      p_data_a : assert (!leave_a || u_dut.head_hit == data_a_q);
+      p_data_b : assert (!leave_b || u_dut.head_hit == data_b_q);
+      p_sent : assert (!(expect_a || expect_b) || hit == sent);
+      p_held_a : assert (state_a_q != Inside || ahead_a_q < count_q);
+      p_held_b : assert (state_b_q != Inside || ahead_b_q < count_q);
+      p_state : assert (state_a_q != 2'd3 && state_b_q != 2'd3);
+      p_pair : assert (state_b_q == Idle || state_a_q != Idle);
+      p_order : assert (state_b_q != Gone || state_a_q == Gone);
+      p_order_inside : assert (state_a_q != Inside || state_b_q != Inside ||
+                               ahead_a_q < ahead_b_q);
+      p_code_a : assert (state_a_q != Inside ||
+                         (ahead_a_q == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_a]) == code_a);
+      p_code_b : assert (state_b_q != Inside ||
+                         (ahead_b_q == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_b]) == code_b);
+    end
+  end
+
+endmodule
