@@ -159,10 +159,11 @@ module lul_candidate_queue_formal
   // ==========================================================================
 
   // The first acceptance with track_i high picks candidate A, a later one B.
-  // Each is known by the entry it was written to, and its header is left to
-  // the simulation check.
+  // Each is known by the entry it was written to and by its header.
   track_e                state_a_q;
   track_e                state_b_q;
+  lul_header_t           header_a_q;
+  lul_header_t           header_b_q;
   logic [EntryWidth-1:0] entry_a_q;
   logic [EntryWidth-1:0] entry_b_q;
   count_t                ahead_a_q;
@@ -181,14 +182,17 @@ module lul_candidate_queue_formal
     if (!rst_ni) begin
       state_a_q  <= Idle;
       state_b_q  <= Idle;
+      header_a_q <= '0;
+      header_b_q <= '0;
       entry_a_q  <= '0;
       entry_b_q  <= '0;
       ahead_a_q  <= '0;
       ahead_b_q  <= '0;
     end else begin
       if (take_a) begin
-        state_a_q <= Waiting;
-        entry_a_q <= u_dut.fill_q.entry;
+        state_a_q  <= Waiting;
+        entry_a_q  <= u_dut.fill_q.entry;
+        header_a_q <= header_i;
         ahead_a_q <= ahead;
       end else if (pop_a) begin
         state_a_q <= Held;
@@ -199,8 +203,9 @@ module lul_candidate_queue_formal
       end
 
       if (take_b) begin
-        state_b_q <= Waiting;
-        entry_b_q <= u_dut.fill_q.entry;
+        state_b_q  <= Waiting;
+        entry_b_q  <= u_dut.fill_q.entry;
+        header_b_q <= header_i;
         ahead_b_q <= ahead;
       end else if (pop_b) begin
         state_b_q <= Held;
@@ -246,6 +251,12 @@ module lul_candidate_queue_formal
       p_occupancy : assert (occupancy == count_t'(filling_q) + waiting_q + held_count);
       p_head_free : assert (!pop || !held_q[head.entry[IndexWidth-1:0]] && head.entry < EntryWidth'(Entries));
       p_entry_a : assert (!pop_a || head.entry == entry_a_q);
+      p_header_a : assert (!pop_a || head.header == header_a_q);
+      p_header_b : assert (!pop_b || head.header == header_b_q);
+      p_header_stored_a : assert (state_a_q != Waiting ||
+                                  u_dut.header_q[entry_a_q[IndexWidth-1:0]] == header_a_q);
+      p_header_stored_b : assert (state_b_q != Waiting ||
+                                  u_dut.header_q[entry_b_q[IndexWidth-1:0]] == header_b_q);
       p_entry_b : assert (!pop_b || head.entry == entry_b_q);
       p_ahead_a : assert (state_a_q != Waiting || ahead_a_q < waiting_q);
       p_ahead_b : assert (state_b_q != Waiting || ahead_b_q < waiting_q);
