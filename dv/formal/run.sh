@@ -8,7 +8,7 @@ set -u
 name=$1
 out=$2
 
-for tool in sby yosys yices-smt2 yosys-abc; do
+for tool in sby yosys yices-smt2 bitwuzla yosys-abc; do
   command -v "$tool" > /dev/null || { echo "formal $name: missing tool $tool"; exit 1; }
 done
 
