@@ -9,4 +9,5 @@ dv/tb/lul_regs_dpi.c
 dv/tb/lul_tb_campaign_pkg.sv
 dv/upset/lul_upset_hook.sv
 dv/tb/tb_faults.sv
+dv/tb/lul_tb_cover.sv
 dv/tb/tb_top.sv
