@@ -77,6 +77,56 @@ tests-vl:
 	  SIM_RUN="@DIR@/tb +verilator+seed+@SEED@" bash dv/tb/run_tests.sh
 
 # -----------------------------------------------------------------------------
+# Line and branch coverage under Verilator, with the cover points
+# -----------------------------------------------------------------------------
+
+# The unit tests and the top-level tests of tests.list run once more, each
+# model built once with coverage. The run fails on a failed test, a cover point
+# never hit, or line or branch coverage of rtl/ below the target in a build.
+COVERAGE_DIR     = $(BUILD)/coverage
+COVERAGE_TARGET ?= 90
+VL_COV_FLAGS    := --coverage-line --coverage-user
+
+.PHONY: coverage coverage-units coverage-tests coverage-report
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	$(MAKE) -k -j $(JOBS) coverage-tests coverage-units > $(COVERAGE_DIR)/runs.log 2>&1; \
+	  status=$$?; grep -E "^(FAIL|KNOWN|PASS +.*known)|passed|failed|Error" $(COVERAGE_DIR)/runs.log; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-units: $(addprefix coverage-unit-,$(UNITS))
+
+coverage-unit-%:
+	@mkdir -p $(COVERAGE_DIR)/unit/$*
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(COVERAGE_DIR)/unit/$*/vl -o tb > $(COVERAGE_DIR)/unit/$*/vl_build.log 2>&1 \
+	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl_build.log; exit 1)
+	$(COVERAGE_DIR)/unit/$*/vl/tb +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$*/coverage.dat > $(COVERAGE_DIR)/unit/$*/vl.log 2>&1 \
+	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl.log; exit 1)
+	@grep -E "passed|failed" $(COVERAGE_DIR)/unit/$*/vl.log | tail -1
+
+coverage-tests:
+	BUILD=$(COVERAGE_DIR) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
+	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --timescale 1ns/1ps --top-module tb_top -Mdir @DIR@ -o tb" \
+	  SIM_RUN="bash dv/coverage/run_test.sh @DIR@ @SEED@" bash dv/tb/run_tests.sh
+
+# merged per build with every unit test, exclusions applied
+coverage-report:
+	for build in $(CONFIGS); do \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat \
+	    $(COVERAGE_DIR)/tb/verilator/$$build/data/*.dat $(COVERAGE_DIR)/unit/*/coverage.dat || exit 1; \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$build --annotate-min 1 \
+	    $(COVERAGE_DIR)/$$build.dat > /dev/null || exit 1; \
+	done
+	$(PYTHON) dv/coverage/cover_points.py --out $(COVERAGE_DIR)/cover_points.txt \
+	  --logs $(COVERAGE_DIR)/tb/verilator --builds $(CONFIGS); status=$$?; \
+	$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) \
+	  --out $(COVERAGE_DIR)/report.txt $(foreach b,$(CONFIGS),--build $(b)=$(COVERAGE_DIR)/$(b).dat) \
+	  || status=1; exit $$status
+
+# -----------------------------------------------------------------------------
 # Synthesis of the whole design, both builds
 # -----------------------------------------------------------------------------
 

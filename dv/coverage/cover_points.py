@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cover_points.py : sums the cover-point counts of the test logs
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+LINE = re.compile(r"^COVER (\S+)\s+(\d+)\s*$")
+
+
+def read_log(path):
+    counts = {}
+    for text in path.read_text(errors="replace").splitlines():
+        match = LINE.match(text)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--logs", required=True, help="folder of the test logs")
+    parser.add_argument("--builds", nargs="+", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    names = []
+    totals = {}
+    silent = []
+    for build in args.builds:
+        # logs are named TEST_BUILD_SEED.log
+        logs = sorted(Path(args.logs).glob(f"*_{build}_*.log"))
+        logs = [log for log in logs if re.search(rf"_{build}_\d+\.log$", log.name)]
+        if not logs:
+            print(f"no test logs of {build} in {args.logs}")
+            return 1
+        for log in logs:
+            counts = read_log(log)
+            # a test log without the final report ran no cover module to its end
+            if not counts:
+                silent.append(log.name)
+                continue
+            for name, value in counts.items():
+                if name not in names:
+                    names.append(name)
+                totals.setdefault(name, {}).setdefault(build, 0)
+                totals[name][build] += value
+
+    builds = args.builds
+    rows = []
+    missed = []
+    width = max([len(name) for name in names] + [12])
+    header = f"{'cover point':<{width}}  " + "  ".join(f"{b:>10}" for b in builds)
+    rows.append(header)
+    for name in names:
+        values = [totals[name].get(b, 0) for b in builds]
+        rows.append(f"{name:<{width}}  " + "  ".join(f"{v:>10}" for v in values))
+        if sum(values) == 0:
+            missed.append(name)
+    rows.append("")
+    rows.append(f"{len(names) - len(missed)} of {len(names)} cover points hit")
+    if silent:
+        rows.append(f"logs without cover counts ({len(silent)}): " + " ".join(silent))
+    if missed:
+        rows.append("never hit: " + " ".join(missed))
+
+    Path(args.out).write_text("\n".join(rows) + "\n")
+    print("\n".join(rows))
+    if not names:
+        print("no cover counts found")
+        return 1
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : line and branch coverage of rtl/ per build
+# ============================================================================
+
+import argparse
+import collections
+import fnmatch
+import re
+import sys
+from pathlib import Path
+
+ENTRY = re.compile(r"^C '(.*)' (\d+)$")
+BRANCH_KINDS = {"if", "else", "elsif", "case", "default"}
+
+
+# ----------------------------------------------------------------------------
+# Exclusions
+# ----------------------------------------------------------------------------
+
+def guarded_lines(path, macro):
+    """Lines inside `ifndef MACRO ... `endif, nesting respected."""
+    lines = set()
+    depth = 0
+    inside = 0
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        stripped = text.strip()
+        if re.match(r"`if(n?def)\b", stripped):
+            depth += 1
+            if not inside and re.match(rf"`ifndef\s+{macro}\b", stripped):
+                inside = depth
+        elif stripped.startswith("`else") and inside == depth:
+            lines.add(number)
+            inside = 0
+            continue
+        elif stripped.startswith("`endif"):
+            if inside == depth:
+                lines.add(number)
+                inside = 0
+            depth -= 1
+        if inside:
+            lines.add(number)
+    return lines
+
+
+def function_lines(path, names):
+    """Bodies of the named functions, from the function line to endfunction."""
+    lines = set()
+    inside = False
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not inside and re.match(r"\s*function\b.*\b(" + "|".join(names) + r")\s*\(", text):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.match(r"\s*endfunction\b", text):
+                inside = False
+    return lines
+
+
+def parse_lines(text):
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    rules = []
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        fields = text.split(None, 2)
+        if len(fields) < 3:
+            raise SystemExit(f"{path}:{number}: expected file, lines and reason")
+        rules.append((fields[0], fields[1], fields[2].strip()))
+    return rules
+
+
+def excluded_lines(rules, filename, cache):
+    if filename not in cache:
+        lines = set()
+        for pattern, which, _ in rules:
+            if not fnmatch.fnmatch(filename, pattern):
+                continue
+            if which == "*":
+                lines.add("*")
+            elif which.startswith("function:"):
+                lines |= function_lines(filename, which.split(":", 1)[1].split(","))
+            elif which.startswith("ifndef:"):
+                lines |= guarded_lines(filename, which.split(":", 1)[1])
+            else:
+                lines |= parse_lines(which)
+        cache[filename] = lines
+    return cache[filename]
+
+
+# ----------------------------------------------------------------------------
+# Coverage data
+# ----------------------------------------------------------------------------
+
+def read_data(path):
+    """Points of rtl/ files as (file, kind, key, lines) -> count, summed over instances."""
+    points = collections.Counter()
+    text = Path(path).read_text(errors="replace").splitlines()
+    for number, line in enumerate(text, 1):
+        if not line or line.startswith("#"):
+            continue
+        match = ENTRY.match(line)
+        if not match:
+            raise SystemExit(f"{path}:{number}: line not understood")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        filename = fields.get("f", "")
+        if not filename.startswith("rtl/"):
+            continue
+        page = fields.get("page", "")
+        comment = fields.get("o", "")
+        span = fields.get("S", fields.get("l", ""))
+        if page.startswith("v_branch/") or comment in BRANCH_KINDS:
+            kind = "branch"
+        elif page.startswith("v_line/"):
+            kind = "line"
+        else:
+            continue
+        key = (filename, kind, fields.get("l", ""), fields.get("n", ""), comment, span)
+        points[key] += int(match.group(2))
+    return points
+
+
+def measure(points, rules):
+    cache = {}
+    files = collections.defaultdict(lambda: {"line": {}, "branch": {}})
+    for (filename, kind, line, column, comment, span), count in points.items():
+        skip = excluded_lines(rules, filename, cache)
+        if "*" in skip:
+            continue
+        if kind == "line":
+            # a line counts once, covered when any block on it ran
+            for number in parse_lines(span) if span else {int(line)}:
+                if number in skip:
+                    continue
+                seen = files[filename]["line"]
+                seen[number] = seen.get(number, 0) or count
+        else:
+            if int(line) in skip:
+                continue
+            seen = files[filename]["branch"]
+            key = (int(line), column, comment)
+            seen[key] = seen.get(key, 0) + count
+    return files
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", action="append", required=True, help="BUILD=merged.dat")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rules = read_exclusions(args.exclude)
+    rows = []
+    failed = False
+    for item in args.build:
+        build, path = item.split("=", 1)
+        if not Path(path).is_file():
+            rows.append(f"{build}: no coverage data ({path})")
+            failed = True
+            continue
+        files = measure(read_data(path), rules)
+        if not files:
+            rows.append(f"{build}: no points of rtl/ in {path}")
+            failed = True
+            continue
+
+        rows.append(f"Build {build}")
+        rows.append(f"  {'file':<34} {'lines':>15} {'branches':>15}")
+        totals = {"line": [0, 0], "branch": [0, 0]}
+        missed = []
+        for filename in sorted(files):
+            cells = []
+            for kind in ("line", "branch"):
+                seen = files[filename][kind]
+                hit = sum(1 for count in seen.values() if count > 0)
+                totals[kind][0] += hit
+                totals[kind][1] += len(seen)
+                cells.append(f"{hit:>5}/{len(seen):<5} {percent(hit, len(seen)):5.1f}%")
+            rows.append(f"  {filename:<34} {cells[0]} {cells[1]}")
+            lines = sorted(n for n, count in files[filename]["line"].items() if count == 0)
+            arms = sorted({key[0] for key, count in files[filename]["branch"].items() if count == 0})
+            if lines or arms:
+                missed.append(f"  {filename}: lines {compact(lines)}; branches at {compact(arms)}")
+        line_pct = percent(*totals["line"])
+        branch_pct = percent(*totals["branch"])
+        rows.append(f"  {'total':<34} {totals['line'][0]:>5}/{totals['line'][1]:<5} {line_pct:5.1f}%"
+                    f" {totals['branch'][0]:>5}/{totals['branch'][1]:<5} {branch_pct:5.1f}%")
+        verdict = "met" if min(line_pct, branch_pct) >= args.target else "MISSED"
+        failed |= verdict != "met"
+        rows.append(f"  target {args.target:.0f}% of lines and branches: {verdict}")
+        rows.append("  not reached:")
+        rows.extend(missed or ["  none"])
+        rows.append("")
+
+    rows.append("Exclusions applied")
+    for pattern, which, reason in rules:
+        rows.append(f"  {pattern} {which}: {reason}")
+    Path(args.out).write_text("\n".join(rows) + "\n")
+    print("\n".join(line for line in rows if not line.startswith("  rtl/") or "%" in line))
+    return 1 if failed else 0
+
+
+def compact(numbers):
+    if not numbers:
+        return "none"
+    parts = []
+    first = last = numbers[0]
+    for number in numbers[1:]:
+        if number == last + 1:
+            last = number
+            continue
+        parts.append(f"{first}-{last}" if last > first else f"{first}")
+        first = last = number
+    parts.append(f"{first}-{last}" if last > first else f"{first}")
+    return ",".join(parts)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
