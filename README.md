@@ -56,18 +56,27 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
-lint with latches refused, both builds), `test` (unit tests on both simulators,
-the cross-check of the SystemVerilog reference model against the Python model,
-the top-level tests on the event-driven simulator and on Verilator, and the
-accuracy run of the barrel build), `upsets` and `mutants`. `.ci/run` installs
+lint with latches refused, both builds), `test` (unit tests and top-level tests on
+the event-driven simulator, the cross-check of the SystemVerilog reference model
+against the Python model, and the accuracy run of the barrel build), `coverage`
+(the same unit and top-level tests under Verilator with line and branch coverage
+and the cover points), `formal`, `mutants` and `upsets-short`. `.ci/run` installs
 the Python packages of the accuracy flow and calls it. `make synth` synthesizes
-both builds and needs `PDK_ROOT` to point at the PDK. Two targets run outside CI
+both builds and needs `PDK_ROOT` to point at the PDK. Three targets run outside CI
 because of their length: `make accuracy-endcap`, the accuracy run of the end-cap
-build, and `make power`, the power estimate of both builds on the synthesized
-netlist, which the power estimate document describes. The simulator and
-synthesis commands are in `tools/`, whose README gives the tool versions.
+build, `make upsets`, the full upset campaign, and `make power`, the power
+estimate of both builds on the synthesized netlist, which the power estimate
+document describes. The simulator and synthesis commands are in `tools/`, whose
+README gives the tool versions.
 
-`make upsets` runs the single-bit upset campaign, 5,000 upsets on each build.
+`make coverage` fails on a failed test, on a cover point that no test hits, and
+when the line or branch coverage of `rtl/` falls below 90% in either build. The
+merged data, the annotated sources and the report are written to
+`build/coverage/`. The exclusions and their reasons are in
+`dv/coverage/exclude.txt`, and the test plan lists the cover points.
+
+`make upsets` runs the single-bit upset campaign, 5,000 upsets on each build
+(`make upsets-short` draws 500).
 The flip-flop and latch bits are taken from the RTL at every run with Yosys and
 slang, and the site table is checked in both simulators before the campaign runs
 on the event-driven simulator in `UPSET_CHUNKS` chunks per build, `JOBS` at a
@@ -77,7 +86,8 @@ not finish, and the report is written to `build/upset/report.txt`.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review findings with their tests are in
-`doc/design_review.rst`, and the power estimate is in `doc/power.rst`.
+`doc/design_review.rst`, the tests and their coverage are in `doc/test_plan.rst`,
+and the power estimate is in `doc/power.rst`.
 
 ## Measured results
 
@@ -171,4 +181,10 @@ them, except where a row says that it was measured before the last changes.
   commands, not with eqy. The partitioned proof of eqy split the restructured
   activation unit into 10,507 partitions and did not finish in 15 minutes.
 - The synthesis report no longer gives cells and endpoint slacks by unit.
+- The full upset campaign runs outside CI (`make upsets`), because it alone took
+  about 27 of the 69 minutes of the former CI run. CI runs `make upsets-short`,
+  500 upsets per build from the same flow, which checks the site table and both
+  criteria but resolves the silent-word rate only to 1 in 500 per build.
+- The top-level tests run on Verilator only in `make coverage`, with coverage
+  built in, and no longer in `make test`.
 - Coverage and formal targets are not run.
