@@ -29,6 +29,7 @@ def main():
 
     names = []
     totals = {}
+    tests = {}
     silent = []
     for build in args.builds:
         # logs are named TEST_BUILD_SEED.log
@@ -43,21 +44,25 @@ def main():
             if not counts:
                 silent.append(log.name)
                 continue
+            test = re.sub(rf"_{build}_\d+\.log$", "", log.name)
             for name, value in counts.items():
                 if name not in names:
                     names.append(name)
                 totals.setdefault(name, {}).setdefault(build, 0)
                 totals[name][build] += value
+                if value and test not in tests.setdefault(name, []):
+                    tests[name].append(test)
 
     builds = args.builds
     rows = []
     missed = []
     width = max([len(name) for name in names] + [12])
-    header = f"{'cover point':<{width}}  " + "  ".join(f"{b:>10}" for b in builds)
+    header = f"{'cover point':<{width}}  " + "  ".join(f"{b:>10}" for b in builds) + "  tests"
     rows.append(header)
     for name in names:
         values = [totals[name].get(b, 0) for b in builds]
-        rows.append(f"{name:<{width}}  " + "  ".join(f"{v:>10}" for v in values))
+        rows.append(f"{name:<{width}}  " + "  ".join(f"{v:>10}" for v in values)
+                    + "  " + " ".join(tests.get(name, [])))
         if sum(values) == 0:
             missed.append(name)
     rows.append("")

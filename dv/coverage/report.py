@@ -213,7 +213,7 @@ def main():
     for pattern, which, reason in rules:
         rows.append(f"  {pattern} {which}: {reason}")
     Path(args.out).write_text("\n".join(rows) + "\n")
-    print("\n".join(line for line in rows if not line.startswith("  rtl/") or "%" in line))
+    print("\n".join(line for line in rows if not re.match(r"  rtl/\S+: lines", line)))
     return 1 if failed else 0
 
 
