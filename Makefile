@@ -124,6 +124,7 @@ coverage-report:
 	for build in $(CONFIGS); do \
 	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat \
 	    $(COVERAGE_DIR)/tb/verilator/$$build/data/*.dat $(COVERAGE_DIR)/unit/*/coverage.dat || exit 1; \
+	  mkdir -p $(COVERAGE_DIR)/annotated/$$build; \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$build --annotate-min 1 \
 	    $(COVERAGE_DIR)/$$build.dat > /dev/null || exit 1; \
 	done

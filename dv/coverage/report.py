@@ -115,7 +115,7 @@ def read_data(path):
             continue
         page = fields.get("page", "")
         comment = fields.get("o", "")
-        span = fields.get("S", fields.get("l", ""))
+        span = fields.get("S", "")
         if page.startswith("v_branch/") or comment in BRANCH_KINDS:
             kind = "branch"
         elif page.startswith("v_line/"):
@@ -134,14 +134,16 @@ def measure(points, rules):
         skip = excluded_lines(rules, filename, cache)
         if "*" in skip:
             continue
-        if kind == "line":
-            # a line counts once, covered when any block on it ran
-            for number in parse_lines(span) if span else {int(line)}:
+        # Lines come from the spans of both kinds, because the statements of
+        # an if or case arm are given only with the branch point. A line
+        # counts once and is covered when any point on it ran.
+        if span:
+            for number in parse_lines(span):
                 if number in skip:
                     continue
                 seen = files[filename]["line"]
                 seen[number] = seen.get(number, 0) or count
-        else:
+        if kind == "branch":
             if int(line) in skip:
                 continue
             seen = files[filename]["branch"]
