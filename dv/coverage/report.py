@@ -57,6 +57,15 @@ def function_lines(path, names):
     return lines
 
 
+def return_arms(path):
+    """Lines of the form if (...) return ...;"""
+    lines = set()
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if re.match(r"\s*(else\s+)?if\s*\(.*\)\s*return\b", text):
+            lines.add(number)
+    return lines
+
+
 def parse_lines(text):
     lines = set()
     for part in text.split(","):
@@ -85,6 +94,8 @@ def excluded_lines(rules, filename, cache):
                 continue
             if which == "*":
                 lines.add("*")
+            elif which == "if-return":
+                lines |= {("if", number) for number in return_arms(filename)}
             elif which.startswith("function:"):
                 lines |= function_lines(filename, which.split(":", 1)[1].split(","))
             elif which.startswith("ifndef:"):
@@ -139,12 +150,12 @@ def measure(points, rules):
         # counts once and is covered when any point on it ran.
         if span:
             for number in parse_lines(span):
-                if number in skip:
+                if number in skip or ("if", number) in skip:
                     continue
                 seen = files[filename]["line"]
                 seen[number] = seen.get(number, 0) or count
         if kind == "branch":
-            if int(line) in skip:
+            if int(line) in skip or (comment == "if" and ("if", int(line)) in skip):
                 continue
             seen = files[filename]["branch"]
             key = (int(line), column, comment)
