@@ -11,13 +11,15 @@
 `define LUL_COVER_RETIRE   `LUL_COVER_DUT.retire
 `define LUL_COVER_READY    `LUL_COVER_DUT.retire_ready
 `define LUL_COVER_CAND     `LUL_COVER_DUT.cand_write
-`define LUL_COVER_CELL     `LUL_COVER_DUT.c_committed
+`define LUL_COVER_RESULTS  `LUL_COVER_DUT.results
 `define LUL_COVER_RELOAD   `LUL_COVER_DUT.reload
 `define LUL_COVER_REG_RSP  `LUL_COVER_DUT.reg_rsp
 `define LUL_COVER_WRAP     `LUL_COVER_DUT.u_ingest.counter_last
 `define LUL_COVER_RESET_N  `LUL_COVER_DUT.rst_n
 
-module lul_tb_cover (
+module lul_tb_cover #(
+    parameter int unsigned Copies = 2
+) (
     lul_tb_if vif
 );
   import lul_pkg::*;
@@ -161,13 +163,14 @@ module lul_tb_cover (
     return total;
   endfunction
 
+  // Cell states are taken from the result stage, where each is computed. The
+  // committed copies hold stale values between roads and are not used.
   function automatic bit cell_at_limit();
-    lul_c_vec_t cells[Slots];
-    foreach (cells[s]) cells[s] = `LUL_COVER_CELL[s];
-    for (int s = 0; s < Slots; s++) begin
-      if (`LUL_COVER_BUSY[s] !== 1'b1) continue;
-      for (int u = 0; u < Units; u++)
-        if (cells[s][u] == CellWidth'(2047) || cells[s][u] == CellWidth'(-2048)) return 1'b1;
+    lul_result_t results[Copies];
+    foreach (results[k]) results[k] = `LUL_COVER_RESULTS[k];
+    foreach (results[k]) begin
+      if (results[k].valid !== 1'b1 || results[k].tag.head) continue;
+      if (results[k].c == CellWidth'(2047) || results[k].c == CellWidth'(-2048)) return 1'b1;
     end
     return 1'b0;
   endfunction

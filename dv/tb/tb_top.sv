@@ -92,7 +92,7 @@ module tb_top;
   // upsets of the campaign, sites compiled in from the generated table
   lul_upset_hook u_upset_hook (.clk(clk));
 
-  lul_tb_cover u_cover (.vif(vif));
+  lul_tb_cover #(.Copies(Cfg.copies)) u_cover (.vif(vif));
 
 `endif
 
