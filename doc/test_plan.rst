@@ -104,6 +104,7 @@ Test                           Checks
 ``config_parity_register``     a configuration register failing its parity
 ``lapped_crossings``           crossings closed without an event
 ``gate_latch_upset``           clock-gate latches flipped while the clock is high
+``third_pass_beside_issue``    a third pass in one slot while the other slot issues
 =============================  ======================================================================
 
 1.2 Unit tests

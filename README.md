@@ -187,4 +187,10 @@ them, except where a row says that it was measured before the last changes.
   criteria but resolves the silent-word rate only to 1 in 500 per build.
 - The top-level tests run on Verilator only in `make coverage`, with coverage
   built in, and no longer in `make test`.
-- Coverage and formal targets are not run.
+- `make coverage` has not finished on the shared machine. Its figures in the
+  test plan come from the part of the suite that had run (97.6% of lines and
+  over 92% of branches in each build), and 2 of the 29 cover points were not
+  seen in the tests that ran. The unit tests `engine` and `ingest` do not build,
+  because their file lists lack the clock gate and `tb_engine` lacks the new
+  `config_error` header field, so `make coverage` fails on them.
+- The formal target is not run.
