@@ -23,89 +23,89 @@ Each line of ``dv/tb/tests.list`` names a test, a build, a seed and the expected
 outcome. A test that fails and is kept in the suite is marked ``known`` with its
 reason. The traffic tests are listed in the following table.
 
-=============================  ======================================================================
-Test                           Checks
-=============================  ======================================================================
-``single_road``                register file and I2C, weights at 400 kHz, single roads
-``i2c_min_timing``             shortest bus timing of the specification and ignored glitches
-``throughput``                 back-to-back 32-hit roads against the throughput target
-``latency``                    single 32-hit road against the latency target
-``random_traffic``             random hits and roads with random back-pressure
-``random_init``                random traffic from a random initial state of every flop
-``shared_hit``                 one straw hit matched by several roads
-``queue_overflow``             a candidate burst that fills the pool, tail drop and loss flag
-``saturation``                 cell states driven to their limits by extreme time over threshold
-``reload_mid_road``            a reload while roads run, bank switch for later roads only
-``reset_mid_traffic``          reset during traffic and a clean restart
-=============================  ======================================================================
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``single_road``                  register file and I2C, weights at 400 kHz, single roads
+``i2c_min_timing``               shortest bus timing of the specification and ignored glitches
+``throughput``                   back-to-back 32-hit roads against the throughput target
+``latency``                      single 32-hit road against the latency target
+``random_traffic``               random hits and roads with random back-pressure
+``random_init``                  random traffic from a random initial state of every flop
+``shared_hit``                   one straw hit matched by several roads
+``queue_overflow``               a candidate burst that fills the pool, tail drop and loss flag
+``saturation``                   cell states driven to their limits by extreme time over threshold
+``reload_mid_road``              a reload while roads run, bank switch for later roads only
+``reset_mid_traffic``            reset during traffic and a clean restart
+===============================  ======================================================================
 
 The tests of the review findings are listed in the following table.
 
-=============================  ======================================================================
-Test                           Checks
-=============================  ======================================================================
-``dr01_orbit_wrap``            events across the orbit wrap
-``dr02_closing_hit``           a hit presented in the cycle its crossing closes
-``dr03_buffers``               upsets of a FIFO crossing, an event straw and a queue record
-``dr04_param_double``          a double-bit weight error aborts the road with param_error
-``dr05_mixed_lengths``         roads of mixed lengths overtaking each other
-``dr06_port_max``              the decision port at full rate and under long stalls
-``dr07_retune``                configuration changed between events
-``bunch_reset_out_of_phase``   flush and counts of an out-of-phase bunch reset
-``bank_overwrite_after_check`` host writes to a bank after and during its check
-``reset_sync_upset``           upsets of the reset synchronizer
-=============================  ======================================================================
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``dr01_orbit_wrap``              events across the orbit wrap
+``dr02_closing_hit``             a hit presented in the cycle its crossing closes
+``dr03_buffers``                 upsets of a FIFO crossing, an event straw and a queue record
+``dr04_param_double``            a double-bit weight error aborts the road with param_error
+``dr05_mixed_lengths``           roads of mixed lengths overtaking each other
+``dr06_port_max``                the decision port at full rate and under long stalls
+``dr07_retune``                  configuration changed between events
+``bunch_reset_out_of_phase``     flush and counts of an out-of-phase bunch reset
+``bank_overwrite_after_check``   host writes to a bank after and during its check
+``reset_sync_upset``             upsets of the reset synchronizer
+===============================  ======================================================================
 
 The slow-control tests are listed in the following table.
 
-=============================  ======================================================================
-Test                           Checks
-=============================  ======================================================================
-``reg_sweep``                  reset values, access types, reserved bits, refused writes, staging
-``reg_random``                 random register writes and reads against the model
-``reg_header``                 the C register header against the register table
-``reg_pointer``                NACK and cut bytes, shared staged bytes, unlatched high bytes
-``i2c_corners``                address straps, pointer handling, repeated START, glitches
-``i2c_standard_mode``          configuration, weights, traffic and counters at 100 kHz
-``i2c_fast_mode``              the same at 400 kHz
-``counters_hits``              DROP_L, LATE, ORDER and FLUSH from real hits, CLEAR
-``counter_saturation``         counters held at 0xFFFF
-``counters_overflow``          stalled port, buffer overflow and dropped candidates
-``counters_lapped``            lapped crossings with an orbit of 16
-``param_faults``               scrubber and read corrections of deposited parameter errors
-``status_alarm``               every STATUS bit, its mask and its clear
-``reset_cut_i2c``              resets that cut I2C writes
-``reset_cut_traffic``          a reset alone in traffic
-=============================  ======================================================================
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``reg_sweep``                    reset values, access types, reserved bits, refused writes, staging
+``reg_random``                   random register writes and reads against the model
+``reg_header``                   the C register header against the register table
+``reg_pointer``                  NACK and cut bytes, shared staged bytes, unlatched high bytes
+``i2c_corners``                  address straps, pointer handling, repeated START, glitches
+``i2c_standard_mode``            configuration, weights, traffic and counters at 100 kHz
+``i2c_fast_mode``                the same at 400 kHz
+``counters_hits``                DROP_L, LATE, ORDER and FLUSH from real hits, CLEAR
+``counter_saturation``           counters held at 0xFFFF
+``counters_overflow``            stalled port, buffer overflow and dropped candidates
+``counters_lapped``              lapped crossings with an orbit of 16
+``param_faults``                 scrubber and read corrections of deposited parameter errors
+``status_alarm``                 every STATUS bit, its mask and its clear
+``reset_cut_i2c``                resets that cut I2C writes
+``reset_cut_traffic``            a reset alone in traffic
+===============================  ======================================================================
 
 The fault tests force upsets from the testbench and are listed in the following
 table.
 
-=============================  ======================================================================
-Test                           Checks
-=============================  ======================================================================
-``upset_mac``                  one upset per road in a MAC register, voted
-``upset_activation``           one upset per road in an activation register, voted
-``upset_result_buffer``        result buffer entries before and after their compare
-``upset_third_pass``           an upset during the third pass of a step
-``double_fault_step``          both first results of a step upset, road aborted
-``double_fault_head``          both first results of the head upset, road aborted
-``stuck_lane``                 a product register held for many roads
-``upset_tmr``                  one copy of a TMR register, masked
-``tmr_refresh``                a copy restored by the refresh strobe
-``upset_param_scrub``          a weight word corrected on read and written back
-``scrub_host_write``           host writes that meet a scrubber write-back
-``upset_fifo_entry``           an elastic FIFO entry
-``upset_fifo_head``            the waiting head of an elastic FIFO
-``upset_event``                an event buffer hit
-``upset_queue``                a candidate header or record
-``upset_output_queue``         a queued decision word
-``config_parity_road``         a road-table entry failing its parity
-``config_parity_register``     a configuration register failing its parity
-``lapped_crossings``           crossings closed without an event
-``gate_latch_upset``           clock-gate latches flipped while the clock is high
-``third_pass_beside_issue``    a third pass in one slot while the other slot issues
-=============================  ======================================================================
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``upset_mac``                    one upset per road in a MAC register, voted
+``upset_activation``             one upset per road in an activation register, voted
+``upset_result_buffer``          result buffer entries before and after their compare
+``upset_third_pass``             an upset during the third pass of a step
+``double_fault_step``            both first results of a step upset, road aborted
+``double_fault_head``            both first results of the head upset, road aborted
+``stuck_lane``                   a product register held for many roads
+``upset_tmr``                    one copy of a TMR register, masked
+``tmr_refresh``                  a copy restored by the refresh strobe
+``upset_param_scrub``            a weight word corrected on read and written back
+``scrub_host_write``             host writes that meet a scrubber write-back
+``upset_fifo_entry``             an elastic FIFO entry
+``upset_fifo_head``              the waiting head of an elastic FIFO
+``upset_event``                  an event buffer hit
+``upset_queue``                  a candidate header or record
+``upset_output_queue``           a queued decision word
+``config_parity_road``           a road-table entry failing its parity
+``config_parity_register``       a configuration register failing its parity
+``lapped_crossings``             crossings closed without an event
+``gate_latch_upset``             clock-gate latches flipped while the clock is high
+``third_pass_beside_issue``      a third pass in one slot while the other slot issues
+===============================  ======================================================================
 
 1.2 Unit tests
 --------------
@@ -213,7 +213,7 @@ Files                         Lines                                Reason
 ``rtl/*.sv``                  under ``ifndef SYNTHESIS``           assertions and their helper logic, absent from the
                                                                    synthesized design
 ``rtl/lul_barrel.sv``,        all                                  build wrappers, the testbench instantiates ``lul_top``
-``rtl/lul_endcap.sv``                                              directly
+``rtl/lul_endcap.sv``         directly
 ``rtl/prim/lul_row_sum.sv``   ``rows_at``, ``tree_levels``         constant functions, run only at elaboration
 ``rtl/lul_activation.sv``     ``cell_constant``,                   constant functions, run only at elaboration
                               ``hidden_constant``
@@ -225,7 +225,7 @@ Files                         Lines                                Reason
 
 Note that the ``if``-``return`` rule rests on a small module run under Verilator
 5.052, in which such an arm taken five times was counted zero times while its
-``else`` arm was counted correctly. The last two rules leave out the whole
+``else``                         arm was counted correctly. The last two rules leave out the whole
 function, so the third-pass arm of ``buffer_of`` is not counted either.
 
 3.2 Results
@@ -236,8 +236,8 @@ function, so the third-pass arm of ``buffer_of`` is not counted either.
 models took 14 and 19 minutes to build, and ``single_road`` ran for 28 minutes
 under coverage. The figures below were written by ``make coverage-report`` from
 the data then on disk: the top-level tests ``i2c_min_timing`` and
-``single_road`` of each build, and the unit tests ``datapath``, ``i2c``,
-``param`` and ``prim``. The unit tests ``engine`` and ``ingest`` do not build
+``single_road``                  of each build, and the unit tests ``datapath``, ``i2c``,
+``param``                        and ``prim``. The unit tests ``engine`` and ``ingest`` do not build
 (section 6). They are a lower bound for the full suite, which has not been
 measured.
 
@@ -276,7 +276,7 @@ excluded.
 
 The cover points were also read from the logs of the event-driven simulator,
 which ran 20 of the top-level tests on the barrel build and ``single_road``,
-``saturation`` and ``third_pass_beside_issue`` on the end-cap build, all
+``saturation``                   and ``third_pass_beside_issue`` on the end-cap build, all
 passing. The points hit there, with the tests that hit them, are given in the
 following table.
 
@@ -317,7 +317,7 @@ refused_shadow_bank            ``bank_overwrite_after_check``
 The points flag_uncorrectable and drop_fifo_ecc were not hit because the tests
 meant for them (``double_fault_step``, ``double_fault_head``, ``upset_fifo_head``
 and ``dr03_buffers``) were not among those run. Note that the test
-``reload_mid_road`` does not hit the point reload_mid_road: no slot is busy in
+``reload_mid_road``              does not hit the point reload_mid_road: no slot is busy in
 the cycle of its reload request. The point is hit by
 ``bank_overwrite_after_check``, whose roads hold their slots while the port is
 stalled.
@@ -370,7 +370,7 @@ Run                             Time            Conditions
 ``make elab``                   6 s             both builds
 coverage model, barrel          14 min          one Verilator build, ``-j 2``
 coverage model, end-cap         19 min          one Verilator build, ``-j 2``
-``single_road`` under coverage  28 min          barrel model, 6.5 min of CPU time
+``single_road``                 under coverage  28 min  barrel model, 6.5 min of CPU time
 ``single_road``, both builds    6.0 min         event-driven simulator, ``JOBS=2``
 ``saturation``, both builds     4.7 min         event-driven simulator, ``JOBS=2``
 ==============================  ==============  ==================================================
