@@ -213,7 +213,7 @@ Files                         Lines                                Reason
 ``rtl/*.sv``                  under ``ifndef SYNTHESIS``           assertions and their helper logic, absent from the
                                                                    synthesized design
 ``rtl/lul_barrel.sv``,        all                                  build wrappers, the testbench instantiates ``lul_top``
-``rtl/lul_endcap.sv``         directly
+``rtl/lul_endcap.sv``                                              directly
 ``rtl/prim/lul_row_sum.sv``   ``rows_at``, ``tree_levels``         constant functions, run only at elaboration
 ``rtl/lul_activation.sv``     ``cell_constant``,                   constant functions, run only at elaboration
                               ``hidden_constant``
@@ -370,7 +370,7 @@ Run                             Time            Conditions
 ``make elab``                   6 s             both builds
 coverage model, barrel          14 min          one Verilator build, ``-j 2``
 coverage model, end-cap         19 min          one Verilator build, ``-j 2``
-``single_road``                 under coverage  28 min  barrel model, 6.5 min of CPU time
+``single_road`` under coverage  28 min          barrel model, 6.5 min of CPU time
 ``single_road``, both builds    6.0 min         event-driven simulator, ``JOBS=2``
 ``saturation``, both builds     4.7 min         event-driven simulator, ``JOBS=2``
 ==============================  ==============  ==================================================
