@@ -20,7 +20,8 @@ SLANG_FLAGS   := --error-limit=50
 
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all lint elab test units model tests tests-vl accuracy mutants upsets formal synth ci clean
+.PHONY: all lint elab test units units-sim model tests tests-vl accuracy mutants upsets upsets-short \
+        formal synth ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -46,12 +47,16 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 units: $(addprefix unit-,$(UNITS))
+units-sim: $(addprefix unit-sim-,$(UNITS))
 
-unit-%:
+unit-sim-%:
 	@mkdir -p $(BUILD)/unit/$*
 	$(SIM) -f dv/unit/$*/files.f $(SIM_TOP) tb_$* $(SIM_SEED) $(SEED) > $(BUILD)/unit/$*/sim.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$*/sim.log; exit 1)
 	@grep -E "passed|failed" $(BUILD)/unit/$*/sim.log | tail -1
+
+# unit-sim-NAME first, then the same test under Verilator
+unit-%: unit-sim-%
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit/$*/vl -o tb > $(BUILD)/unit/$*/vl_build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit/$*/vl_build.log; exit 1)
@@ -74,7 +79,9 @@ formal-%:
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-test: units model tests tests-vl accuracy
+# Verilator runs the same unit and top-level tests in the coverage target, so
+# test keeps to the event-driven simulator apart from the accuracy run.
+test: units-sim model tests accuracy
 
 tests:
 	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
@@ -86,6 +93,57 @@ tests-vl:
 	BUILD=$(BUILD) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
 	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) --timescale 1ns/1ps --top-module tb_top -Mdir @DIR@ -o tb" \
 	  SIM_RUN="@DIR@/tb +verilator+seed+@SEED@" bash dv/tb/run_tests.sh
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage under Verilator, with the cover points
+# -----------------------------------------------------------------------------
+
+# The unit tests and the top-level tests of tests.list run once more, each
+# model built once with coverage. The run fails on a failed test, a cover point
+# never hit, or line or branch coverage of rtl/ below the target in a build.
+COVERAGE_DIR     = $(BUILD)/coverage
+COVERAGE_TARGET ?= 90
+VL_COV_FLAGS    := --coverage-line --coverage-user
+
+.PHONY: coverage coverage-units coverage-tests coverage-report
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	$(MAKE) -k -j $(JOBS) coverage-tests coverage-units > $(COVERAGE_DIR)/runs.log 2>&1; \
+	  status=$$?; grep -E "^(FAIL|KNOWN|PASS +.*known)|passed|failed|Error" $(COVERAGE_DIR)/runs.log; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-units: $(addprefix coverage-unit-,$(UNITS))
+
+coverage-unit-%:
+	@mkdir -p $(COVERAGE_DIR)/unit/$*
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(COVERAGE_DIR)/unit/$*/vl -o tb > $(COVERAGE_DIR)/unit/$*/vl_build.log 2>&1 \
+	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl_build.log; exit 1)
+	$(COVERAGE_DIR)/unit/$*/vl/tb +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$*/coverage.dat > $(COVERAGE_DIR)/unit/$*/vl.log 2>&1 \
+	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl.log; exit 1)
+	@grep -E "passed|failed" $(COVERAGE_DIR)/unit/$*/vl.log | tail -1
+
+coverage-tests:
+	BUILD=$(COVERAGE_DIR) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
+	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --timescale 1ns/1ps --top-module tb_top -Mdir @DIR@ -o tb" \
+	  SIM_RUN="bash dv/coverage/run_test.sh @DIR@ @SEED@" bash dv/tb/run_tests.sh
+
+# merged per build with every unit test, exclusions applied
+coverage-report:
+	for build in $(CONFIGS); do \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat \
+	    $(COVERAGE_DIR)/tb/verilator/$$build/data/*.dat $(COVERAGE_DIR)/unit/*/coverage.dat || exit 1; \
+	  mkdir -p $(COVERAGE_DIR)/annotated/$$build; \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$build --annotate-min 1 \
+	    $(COVERAGE_DIR)/$$build.dat > /dev/null || exit 1; \
+	done
+	$(PYTHON) dv/coverage/cover_points.py --out $(COVERAGE_DIR)/cover_points.txt \
+	  --logs $(COVERAGE_DIR)/tb/verilator --builds $(CONFIGS); status=$$?; \
+	$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) \
+	  --out $(COVERAGE_DIR)/report.txt $(foreach b,$(CONFIGS),--build $(b)=$(COVERAGE_DIR)/$(b).dat) \
+	  || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
 # Synthesis of the whole design, both builds
@@ -148,15 +206,26 @@ mutants:
 # Upset campaign, both builds
 # -----------------------------------------------------------------------------
 
+# The full campaign takes about 27 minutes with 4 jobs and runs outside CI.
+# CI runs upsets-short, the same campaign with fewer draws per build, which
+# checks the site table and the criteria but resolves neither rate as finely.
 UPSETS       ?= 5000
+UPSETS_SHORT ?= 500
 UPSET_CHUNKS ?= 8
+UPSET_OUT    ?= $(BUILD)/upset
 
 upsets:
-	$(PYTHON) dv/upset/campaign.py --out $(BUILD)/upset --upsets $(UPSETS) --chunks $(UPSET_CHUNKS) \
+	$(PYTHON) dv/upset/campaign.py --out $(UPSET_OUT) --upsets $(UPSETS) --chunks $(UPSET_CHUNKS) \
 	  --jobs $(JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
 	  --verilator "$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps"
 
-ci: lint elab test formal upsets mutants
+upsets-short:
+	$(MAKE) --no-print-directory upsets UPSETS=$(UPSETS_SHORT) UPSET_OUT=$(BUILD)/upset-short
+
+# test and coverage write their own folders, so they run side by side
+ci: lint elab
+	$(MAKE) -j 2 test coverage JOBS=4
+	$(MAKE) formal mutants upsets-short
 
 # -----------------------------------------------------------------------------
 # Power of the synthesized netlist, outside CI
