@@ -113,6 +113,7 @@ set flops   [all_registers -edge_triggered -cells]
 # FIFO entries and TMR copies may sit only behind the gates of the source,
 # which keep the hold multiplexer of every word.
 array set fates {kept 0 merged 0}
+set ungated_copies 0
 set cross_merges 0
 set foreign_gates 0
 set tmr_gates [dict create]
@@ -129,6 +130,9 @@ foreach line [split [read $record] \n] {
       incr fates($fate)
     }
     dict lappend tmr_gates [regsub {\[\d+\]$} $source ""] [list $bit $gate]
+    if {$fate eq "kept" && $gate eq ""} {
+      incr ungated_copies
+    }
   }
   if {[regexp {bank_q\[|storage_q\[|copy_q\[} $source] && $gate ne ""
       && ![string match *_clock_gate/u_cell $gate]} {
@@ -174,6 +178,7 @@ puts $counts "tmr copy bits kept $fates(kept)"
 puts $counts "tmr copy bits merged $fates(merged)"
 puts $counts "registers merged across copies $cross_merges"
 puts $counts "protected bits behind added gates $foreign_gates"
+puts $counts "tmr copy bits behind no clock gate $ungated_copies"
 puts $counts "tmr gates shared across copies $shared_gates"
 close $counts
 
