@@ -289,6 +289,16 @@ package lul_tb_pkg;
           hold_cycles  = 32;
           setup_cycles = 32;
           free_cycles  = 32;
+`ifdef LUL_GATE_LEVEL
+          // The power run shortens the two phases of a bit to cut the
+          // parameter load. The low phase must stay above the target's
+          // 16-cycle drive delay and the high phase above its 4-cycle filter.
+          void'($value$plusargs("I2C_LOW_CYCLES=%d", low_cycles));
+          void'($value$plusargs("I2C_HIGH_CYCLES=%d", high_cycles));
+          if (low_cycles < 24 || high_cycles < 12)
+            $fatal(1, "I2C bit phases of %0d and %0d cycles are below 24 and 12", low_cycles,
+                   high_cycles);
+`endif
         end
       endcase
       data_delay = low_cycles / 2;
