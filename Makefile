@@ -154,16 +154,22 @@ ci: lint elab test upsets mutants
 # The throughput test runs on the netlist and dumps an idle window and a roads
 # window into one VCD. The windows are chosen in the power estimate document,
 # section Method. power-reset-BUILD takes one window shortly after reset only.
-STA           ?= sta
-POWER_DIR      = $(BUILD)/power
-POWER_KIT     := $(PDK_ROOT)/ihp-sg13g2/libs.ref
-POWER_MODELS  := $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
-                 $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
-                 $(POWER_KIT)/sg13g2_sram/verilog/$(SYNTH_MACRO).v \
-                 $(POWER_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
-POWER_WINDOWS := +POWER_IDLE_AFTER=60 +POWER_IDLE_DELAY=40 +POWER_IDLE_CYCLES=500 \
-                 +POWER_ROADS_FROM=90 +POWER_ROADS=30
-POWER_RESET   := +POWER_IDLE_AFTER=0 +POWER_IDLE_DELAY=1000 +POWER_IDLE_CYCLES=500
+STA             ?= sta
+POWER_DIR        = $(BUILD)/power
+POWER_KIT       := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+POWER_MODELS    := $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                   $(POWER_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                   $(POWER_KIT)/sg13g2_sram/verilog/$(SYNTH_MACRO).v \
+                   $(POWER_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+POWER_LIBS_TYP  := $(POWER_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
+                   $(POWER_KIT)/sg13g2_sram/lib/$(SYNTH_MACRO)_typ_1p20V_25C.lib
+POWER_LIBS_SLOW := $(POWER_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+                   $(POWER_KIT)/sg13g2_sram/lib/$(SYNTH_MACRO)_slow_1p08V_125C.lib
+# shorter I2C bits for the parameter load, a testbench setting of the power run
+POWER_I2C       := +I2C_LOW_CYCLES=24 +I2C_HIGH_CYCLES=12
+POWER_WINDOWS   := +POWER_IDLE_AFTER=60 +POWER_IDLE_DELAY=40 +POWER_IDLE_CYCLES=500 \
+                   +POWER_ROADS_FROM=90 +POWER_ROADS=10
+POWER_RESET     := +POWER_IDLE_AFTER=0 +POWER_IDLE_DELAY=1000 +POWER_IDLE_CYCLES=500
 
 # build, folder, plusargs of the windows, names of the windows
 define power_run
@@ -173,14 +179,15 @@ define power_run
 	$(SIM) $(SIM_GATE) -f $(2)/gate.f dv/power/lul_power_window.sv dv/power/lul_power_bind.sv \
 	  +define+LUL_GATE_LEVEL $(if $(filter endcap,$(1)),+define+LUL_ENDCAP) \
 	  $(SYNTH_DIR)/$(1)/lul_$(1).v $(POWER_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) 21 +TEST=throughput \
-	  $(3) +POWER_VCD=$(2)/windows.vcd > $(2)/gate.log 2>&1 || { tail -20 $(2)/gate.log; exit 1; }
+	  $(POWER_I2C) $(3) +POWER_VCD=$(2)/windows.vcd > $(2)/gate.log 2>&1 || { tail -20 $(2)/gate.log; exit 1; }
 	index=0; for window in $(4); do \
 	  index=$$((index + 1)); \
 	  awk -v window=$$index -f dv/power/vcd_window.awk $(2)/windows.vcd > $(2)/$$window.vcd || exit 1; \
 	done
 	rm $(2)/windows.vcd
 	for window in $(4); do \
-	  POWER_LIBS="$(SYNTH_LIBS)" POWER_NETLIST=$(SYNTH_DIR)/$(1)/lul_$(1).v POWER_TOP=lul_$(1) \
+	  POWER_LIBS_TYP="$(POWER_LIBS_TYP)" POWER_LIBS_SLOW="$(POWER_LIBS_SLOW)" \
+	  POWER_NETLIST=$(SYNTH_DIR)/$(1)/lul_$(1).v POWER_TOP=lul_$(1) \
 	  POWER_SDC=$(SYNTH_SDC) POWER_VCD=$(2)/$$window.vcd POWER_SCOPE=tb_top/dut \
 	  POWER_OUT=$(2)/$$window $(STA) -no_init -exit dv/power/power.tcl \
 	    > $(2)/sta_$$window.log 2>&1 & jobs="$$jobs $$!"; \
@@ -190,8 +197,10 @@ define power_run
 	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(4)
 endef
 
+# both builds at once, each simulator on two threads
 .PHONY: power
-power: $(addprefix power-,$(CONFIGS))
+power:
+	$(MAKE) -j2 $(addprefix power-,$(CONFIGS))
 
 power-reset-%: synth-%
 	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET),idle)

@@ -43,16 +43,15 @@ module lul_power_window (
     if (!$value$plusargs("POWER_IDLE_DELAY=%d", idle_delay)) idle_delay = 0;
     if (!$value$plusargs("POWER_IDLE_CYCLES=%d", idle_cycles)) idle_cycles = 0;
     if (!$value$plusargs("POWER_VCD=%s", vcd)) vcd = "";
-
-    // Open the dump at once and switch it on for each window. A dump opened
-    // after some 330,000 cycles on the netlist had not started 10 minutes later.
-    if (vcd != "") begin
-      #1;
-      $dumpfile(vcd);
-      $dumpvars(0, tb_top.dut);
-      $dumpoff;
-    end
   end
+
+  // The dump is opened with the idle window. Recording from the start slowed
+  // the whole gate-level run about fourfold, also while the dump was off.
+  function automatic void open_dump();
+    if (vcd == "") return;
+    $dumpfile(vcd);
+    $dumpvars(0, tb_top.dut);
+  endfunction
 
   // Roads window
   always @(posedge clk) begin
@@ -84,7 +83,7 @@ module lul_power_window (
       if (cycle_count == idle_open_cycle) begin
         idle_start = $realtime;
         $display("POWER idle window opens at %0t", $realtime);
-        if (vcd != "") $dumpon;
+        open_dump();
       end else if (idle_open_cycle >= 0 && cycle_count > idle_open_cycle) begin
         if (idle_after > 0 && (layer_valid !== '0 || scl !== prev_scl)) idle_faults++;
         if (cycle_count == idle_open_cycle + idle_cycles) begin

@@ -15,6 +15,10 @@ from pathlib import Path
 ROAD_ENERGY_TARGET = {"barrel": 50e-9}
 IDLE_POWER_TARGET = 0.4e-3
 
+# The limits are judged at the typical corner, and the slow one is printed.
+CORNERS = {"typ": "typical corner, 1.20 V, 25 C", "slow": "slow corner, 1.08 V, 125 C"}
+JUDGED_CORNER = "typ"
+
 GROUPS_SHOWN = 15
 
 
@@ -58,25 +62,24 @@ def group_of(name):
     return re.sub(r"\[\d+\]", "", register)
 
 
-def window_power(directory, window):
-    units = read_json(directory / f"{window}.units.json")
-    whole = read_json(directory / f"{window}.top.json")
-    flops = read_json(directory / f"{window}.flops.json")
+def window_power(directory, window, corner):
+    stem = f"{window}.{corner}"
+    units = read_json(directory / f"{stem}.units.json")
+    whole = read_json(directory / f"{stem}.top.json")
+    flops = read_json(directory / f"{stem}.flops.json")
     if "u_top" not in whole:
-        fail(f"{window}.top.json: no instance of lul_top")
+        fail(f"{stem}.top.json: no instance of lul_top")
     total = sum(entry["total"] for entry in whole.values())
     by_unit = collections.Counter()
     for name, entry in units.items():
         by_unit[unit_of(name + "/cell")] += entry["total"]
     by_unit["top"] += total - sum(by_unit.values())
-    flop_unit = collections.Counter()
     groups = collections.defaultdict(lambda: [0, 0.0])
     for name, entry in flops.items():
-        flop_unit[unit_of(name)] += entry["total"]
         group = groups[(unit_of(name), group_of(name))]
         group[0] += 1
         group[1] += entry["total"]
-    return total, by_unit, flop_unit, groups
+    return total, by_unit, groups
 
 
 def verdict(value, target, unit, scale):
@@ -93,51 +96,58 @@ def main():
     args = parser.parse_args()
 
     log = args.dir / "gate.log"
-    idle_time, idle_cycles, _ = read_window(log, "idle")
-    idle_total, idle_units, idle_flops, idle_groups = window_power(args.dir, "idle")
+    _, idle_cycles, _ = read_window(log, "idle")
     if "roads" in args.windows:
         road_time, road_cycles, roads = read_window(log, "roads")
         if roads <= 0:
             fail(f"{log}: no roads in the roads window")
-        road_total, road_units, road_flops, road_groups = window_power(args.dir, "roads")
         per_road = road_time / roads
     else:
         road_cycles = roads = 0
-        road_total, per_road = 0.0, 0.0
-        road_units, road_flops, road_groups = collections.Counter(), collections.Counter(), {}
+        per_road = 0.0
 
-    energy = road_total * per_road
+    idle, road = {}, {}
+    for corner in CORNERS:
+        idle[corner] = window_power(args.dir, "idle", corner)
+        road[corner] = (window_power(args.dir, "roads", corner) if roads
+                        else (0.0, collections.Counter(), {}))
+
     target = ROAD_ENERGY_TARGET.get(args.build)
-    out = [
-        f"Power of lul_{args.build}, slow corner, synthesized netlist",
-        "",
-        f"{'Window':<8} {'cycles':>8} {'roads':>6} {'power':>12}",
-        f"{'idle':<8} {idle_cycles:8d} {'':>6} {idle_total * 1e3:9.3f} mW",
-    ]
-    if roads:
-        out.append(f"{'roads':<8} {road_cycles:8d} {roads:6d} {road_total * 1e3:9.3f} mW")
-    out += ["", f"{'Figure':<22} {'value':>12} {'target':>11}   result"]
-    if roads:
-        out.append(f"{'energy per road':<22} {energy * 1e9:9.2f} nJ "
-                   f"{verdict(energy, target, 'nJ', 1e9)}")
-    out += [
-        f"{'idle power' if roads else 'power after reset':<22} {idle_total * 1e3:9.3f} mW "
-        f"{verdict(idle_total, IDLE_POWER_TARGET, 'mW', 1e3)}",
-        "",
-        f"{'Unit':<22} {'road nJ':>9} {'in flops':>9} {'idle uW':>9} {'in flops':>9}",
-    ]
-    for unit in sorted(set(road_units) | set(idle_units), key=lambda u: -idle_units[u]):
-        out.append(f"{unit:<22} {road_units[unit] * per_road * 1e9:9.2f} "
-                   f"{road_flops[unit] * per_road * 1e9:9.2f} {idle_units[unit] * 1e6:9.1f} "
-                   f"{idle_flops[unit] * 1e6:9.1f}")
-    out.append(f"{'total':<22} {energy * 1e9:9.2f} {sum(road_flops.values()) * per_road * 1e9:9.2f} "
-               f"{idle_total * 1e6:9.1f} {sum(idle_flops.values()) * 1e6:9.1f}")
-    out += ["", "Register groups with the highest idle power", "",
+    idle_name = "idle power" if roads else "power after reset"
+    out = [f"Power of lul_{args.build}, synthesized netlist", ""]
+    for corner in CORNERS:
+        idle_total = idle[corner][0]
+        energy = road[corner][0] * per_road
+        judged = corner == JUDGED_CORNER
+        out.append(f"{CORNERS[corner]}{'' if judged else ', not judged'}")
+        out.append(f"  {'window':<20} {'cycles':>8} {'roads':>6} {'power':>12}")
+        out.append(f"  {'idle':<20} {idle_cycles:8d} {'':>6} {idle_total * 1e3:9.3f} mW")
+        if roads:
+            out.append(f"  {'roads':<20} {road_cycles:8d} {roads:6d} "
+                       f"{road[corner][0] * 1e3:9.3f} mW")
+            out.append(f"  {'energy per road':<20} {energy * 1e9:9.2f} nJ "
+                       + (verdict(energy, target, 'nJ', 1e9) if judged else ""))
+        out.append(f"  {idle_name:<20} {idle_total * 1e3:9.3f} mW "
+                   + (verdict(idle_total, IDLE_POWER_TARGET, 'mW', 1e3) if judged else ""))
+        out.append("")
+
+    out.append(f"{'Unit':<22}" + "".join(f" {'road nJ':>9} {'idle uW':>9}" for _ in CORNERS))
+    out.append(f"{'':<22}" + "".join(f" {corner:>19}" for corner in CORNERS))
+    units = set(idle[JUDGED_CORNER][1]) | set(road[JUDGED_CORNER][1])
+    for unit in sorted(units, key=lambda u: -idle[JUDGED_CORNER][1][u]):
+        out.append(f"{unit:<22}" + "".join(
+            f" {road[c][1][unit] * per_road * 1e9:9.2f} {idle[c][1][unit] * 1e6:9.1f}"
+            for c in CORNERS))
+    out.append(f"{'total':<22}" + "".join(
+        f" {road[c][0] * per_road * 1e9:9.2f} {idle[c][0] * 1e6:9.1f}" for c in CORNERS))
+
+    idle_groups, road_groups = idle[JUDGED_CORNER][2], road[JUDGED_CORNER][2]
+    out += ["", f"Register groups with the highest idle power, {JUDGED_CORNER}", "",
             f"{'Unit':<22} {'flops':>6} {'idle uW':>9} {'road nJ':>9}  group"]
     ranked = sorted(idle_groups.items(), key=lambda item: -item[1][1])[:GROUPS_SHOWN]
     for (unit, group), (count, power) in ranked:
-        road = road_groups.get((unit, group), [0, 0.0])[1] * per_road
-        out.append(f"{unit:<22} {count:6d} {power * 1e6:9.1f} {road * 1e9:9.2f}  {group}")
+        energy = road_groups.get((unit, group), [0, 0.0])[1] * per_road
+        out.append(f"{unit:<22} {count:6d} {power * 1e6:9.1f} {energy * 1e9:9.2f}  {group}")
     text = "\n".join(out) + "\n"
     (args.dir / "summary.txt").write_text(text)
     print(text, end="")

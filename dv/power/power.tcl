@@ -2,7 +2,8 @@
 # power.tcl : power of one activity window on the synthesized netlist
 # ============================================================================
 
-foreach name {POWER_LIBS POWER_NETLIST POWER_TOP POWER_SDC POWER_VCD POWER_SCOPE POWER_OUT} {
+foreach name {POWER_LIBS_TYP POWER_LIBS_SLOW POWER_NETLIST POWER_TOP POWER_SDC POWER_VCD
+              POWER_SCOPE POWER_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts stderr "power.tcl: $name is not set"
     exit 1
@@ -10,16 +11,25 @@ foreach name {POWER_LIBS POWER_NETLIST POWER_TOP POWER_SDC POWER_VCD POWER_SCOPE
 }
 
 # ----------------------------------------------------------------------------
-# Design and activity
+# Design, corners and activity
 # ----------------------------------------------------------------------------
 
-foreach file $::env(POWER_LIBS) {
-  read_liberty $file
+set corners {typ slow}
+foreach corner $corners {
+  set names($corner) {}
+  foreach file $::env(POWER_LIBS_[string toupper $corner]) {
+    read_liberty $file
+    lappend names($corner) [file rootname [file tail $file]]
+  }
 }
 read_verilog $::env(POWER_NETLIST)
 link_design $::env(POWER_TOP)
 read_sdc $::env(POWER_SDC)
 
+# The activity belongs to the mode, so one reading of the dump serves both.
+foreach corner $corners {
+  define_scene $corner -mode default -liberty $names($corner)
+}
 read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_VCD)
 
 # ----------------------------------------------------------------------------
@@ -39,7 +49,11 @@ if {[llength $units] == 0} {
   exit 1
 }
 
-report_power -digits 6 > $::env(POWER_OUT).groups.txt
-report_power -instances $units -digits 6 -format json > $::env(POWER_OUT).units.json
-report_power -instances [all_registers -cells] -digits 6 -format json > $::env(POWER_OUT).flops.json
-report_power -instances [get_cells *] -digits 6 -format json > $::env(POWER_OUT).top.json
+foreach corner $corners {
+  set out $::env(POWER_OUT).$corner
+  report_power -scene $corner -digits 6 > $out.groups.txt
+  report_power -scene $corner -instances $units -digits 6 -format json > $out.units.json
+  report_power -scene $corner -instances [all_registers -cells] -digits 6 -format json \
+    > $out.flops.json
+  report_power -scene $corner -instances [get_cells *] -digits 6 -format json > $out.top.json
+}

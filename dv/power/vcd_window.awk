@@ -2,9 +2,9 @@
 # vcd_window.awk : one window of a dump that holds several
 # ============================================================================
 
-# Keeps the header and the stretch from the window-th $dumpon to the next
-# $dumpoff. Its value block becomes the initial $dumpvars, and the time line
-# before $dumpoff stays, so the dump ends with its window.
+# Keeps the header and the stretch from the window-th $dumpvars or $dumpon to
+# the next $dumpoff. Its value block becomes the initial $dumpvars, and the
+# time line before $dumpoff stays, so the dump ends with its window.
 
 BEGIN {
   header = 1
@@ -29,8 +29,8 @@ on {
   next
 }
 
-$1 == "$dumpon" && ++seen == window {
+($1 == "$dumpvars" || $1 == "$dumpon") && ++seen == window {
   on = 1
-  print stamp
+  if (stamp != "") print stamp
   print "$dumpvars"
 }
