@@ -25,6 +25,14 @@ Idle power, either build              0.4 mW       configured and enabled, no hi
                                                    scrubber at its reset interval
 ====================================  ===========  ==================================
 
+The requirements name no corner. The figures are compared with the limits at
+the typical corner (``sg13g2_stdcell`` typ, 1.20 V, 25 C, with the SRAM's typ
+Liberty), because a power limit without a corner is read at nominal supply and
+room temperature, as a datasheet quotes it. The slow corner (1.08 V, 125 C),
+at which synthesis closes timing, is printed beside it. It draws less dynamic
+power at its lower supply and about four times the leakage of the typical
+corner, so neither corner bounds the other.
+
 2. Method
 =========
 
@@ -35,142 +43,168 @@ fault hooks of the testbench reach inside the RTL and are left out of this
 build. A window monitor, bound into the testbench, dumps two windows of the run
 as VCD.
 
-- The idle window opens 40 cycles after the 60th decision word, when the
-  fixed-rate roads of the test have drained, and lasts 500 cycles. The block is
-  configured and enabled, and the scrubber, once built, runs at its reset
-  interval. The
-  monitor fails the run if a hit or an I2C edge falls into the window.
-- The roads window runs from the 90th to the 120th decision word, inside the
-  phase in which roads enter as fast as the candidate pool takes them. It holds
-  30 whole road periods, and the run ends with it.
+2.1 Testbench settings
+----------------------
 
-OpenSTA reads the netlist with the slow-corner Liberty (1.08 V, 125 C), the
-constraints of synthesis and the dump of each window, and reports power by unit
-and by flop. The energy per road is the power of the roads window times its
-length over the 30 roads in it. The share of a unit's flops is their internal,
-switching and leakage power, which holds the power drawn at the clock pins.
-``dv/power/power.py`` prints the figures beside their limits and fails if a
-window, a report or a figure is missing. A figure over its limit is printed as
-missed and does not fail the run.
+The parameter load over I2C takes most of the run before the windows, and it
+runs at gate level because the netlist has no back door into the parameter
+banks. The power run therefore shortens the two phases of an I2C data bit from
+32 to 24 cycles (SCL low) and 12 cycles (SCL high) with the plusargs
+``I2C_LOW_CYCLES`` and ``I2C_HIGH_CYCLES``, which the testbench reads in the
+gate-level build only. START, STOP and the bus-free time keep their 32 cycles.
+The target takes a level after 4 stable cycles and drives SDA 16 cycles after
+SCL falls, so the low phase leaves it 8 cycles of margin and the high phase is
+three times its filter. The testbench refuses phases below 24 and 12 cycles.
+This is a testbench setting for the power run only and no bus rate of the
+interface.
 
-The netlist has ideal clocks, so no clock-tree buffer is counted, and its wires
-are estimated by fan-out, not extracted.
+2.2 Windows
+-----------
 
-3. Run time
-===========
+The windows are counted in decision words, so they fall on the same traffic
+with the shorter bits. They are set as the following table shows, with the
+cycles at which they open, as measured on the RTL and on the netlist.
 
-The parameter load through I2C takes some 300,000 of the 360,000 cycles up to
-the end of the roads window, and it runs at gate level because the netlist has
-no back door into the parameter banks. On the netlist alone the simulator took
-about 3 minutes of CPU time for the 330,000 cycles up to the idle window.
-Recording the activity slows the whole run, even while no window is open, and a
-dump opened late in the run did not start within 10 minutes, so the dump is
-opened in the first nanosecond and switched on for each window. The windows
-were then cut to 500 idle cycles and 30 roads, which keeps each dump of the
-roads window near a gigabyte.
+=======  ==================================  ===============  =============  =============
+Window   Opens                               Length           Barrel         End-cap
+=======  ==================================  ===============  =============  =============
+idle     40 cycles after the 60th word       500 cycles       cycle 191,625  cycle 207,552
+roads    at the handshake of the 90th word   10 road periods  cycle 202,189  cycle 225,801
+=======  ==================================  ===============  =============  =============
 
-With the dump open, the run of each build had not reached the idle window after
-11 minutes of CPU time (40 minutes on the shared machine), against about
-3 minutes without it, and was stopped. ``make power`` therefore did not finish on this tree
-within the time available, and no figure of the two windows above exists yet.
-The figures of section 4 come from ``make power-reset-barrel`` and
-``make power-reset-endcap``, which run the same flow on one window shortly
-after reset and end the run with it.
+With the full bit length the idle window of the barrel run opened at cycle
+326,825.
 
-4. Results
+The idle window follows the fixed-rate roads of the test, once they have
+drained. The block is configured and enabled, and the scrubber runs at its
+reset interval. The monitor fails the run if a hit or an I2C edge falls into
+the window. The roads window lies in the phase in which roads enter as fast as
+the candidate pool takes them (words 61 to 160, of which the test measures
+the rate on words 81 to 140). It holds 10 whole road periods, and the run ends
+with it. The monitor also fails the run if the testbench has counted an error
+when the roads window closes.
+
+The dump is opened with the idle window, because a dump opened at the start of
+the run and switched off until the first window was seen to slow the whole
+gate-level run about fourfold.
+One dump holds both windows, and ``dv/power/vcd_window.awk`` cuts it into one
+file per window.
+
+2.3 Power analysis
+------------------
+
+OpenSTA reads the netlist with the Liberty of both corners as two scenes, the
+constraints of synthesis and the dump of each window, and reports power by
+unit and by flop at each corner. The energy per road is the power of the roads
+window times its length over the roads in it. The register groups are summed
+from the entries of single flops, whose internal power holds the power drawn
+at their clock pins. ``dv/power/power.py`` prints the figures beside their limits
+and fails if a window, a report or a figure is missing. A figure over its limit
+is printed as missed and does not fail the run.
+
+The netlist has ideal clocks, so no clock-tree buffer is counted, and no wire
+capacitance is extracted.
+
+3. Results
 ==========
 
-The figures of this section were measured by ``make power-reset-BUILD`` on a
-500-cycle window that opens 1,000 cycles after the start of the test
-``throughput``, in the netlist of each build, with the same cell models,
-OpenSTA script and reader as ``make power``.
-The block has left reset, its parameters are not loaded, it is not enabled, and
-the first I2C transfer of the test is under way. The scrubber is not built in
-this tree. This window stands in for the idle window of section 2 because it is
-clocked the same way: every register group that loads on an enable sees every
-clock edge, and the coarse gates are closed. The whole-design power of
-the window is given in the following table.
+The figures of ``make power`` on this tree are given in the following table.
+The designers' clock gating of the units is not in this tree.
 
-==========================  ============  ============  ==========
-Figure                      Barrel        End-cap       Limit
-==========================  ============  ============  ==========
-Power after reset           67.3 mW       65.9 mW       0.4 mW
-of which flops              64.0 mW       62.6 mW
-of which leakage            0.21 mW       0.19 mW
-Energy per road, at least   218 nJ        424 nJ        50 nJ
-==========================  ============  ============  ==========
+==============================  ============  ============  ========  ============  ============
+Figure                          Barrel, typ   End-cap, typ  Limit     Barrel, slow  End-cap, slow
+==============================  ============  ============  ========  ============  ============
+Energy per road                 354.6 nJ      591.3 nJ      50 nJ     287.3 nJ      480.7 nJ
+Idle power                      75.81 mW      74.27 mW      0.4 mW    61.81 mW      60.55 mW
+of which leakage                0.055 mW      0.048 mW                0.227 mW      0.198 mW
+==============================  ============  ============  ========  ============  ============
 
-Both figures miss their limits by far. The energy per road was not measured.
-The bound in the table is the power after reset times the road period of the
-back-to-back phase of the test (259 cycles in the barrel build and 515 in the
-end-cap build, measured on the RTL). It holds because a road adds activity to
-every register that is clocked after reset and opens the coarse clock gates.
-Note that the leakage at the slow corner (125 C) alone takes half of the idle
-limit.
+Both limits are missed by far. The end-cap build has no energy limit, and its
+figure is printed for comparison. Note that the leakage at the slow corner
+alone takes more than half of the idle limit.
 
-The power after reset is shared among the units as the following table shows.
-The MAC array and activation rows hold both copies of the barrel build.
+The power is shared among the units at the typical corner as the following
+table shows. The MAC array and activation rows hold both copies of the barrel
+build.
 
-=======================  ===========  ===========  ===========  ===========
-Unit                     Barrel, uW   in flops     End-cap, uW  in flops
-=======================  ===========  ===========  ===========  ===========
-``lul_ingest``           44,434       42,047       44,367       42,047
-``lul_fault_manager``    9,101        9,083        7,753        7,736
-``lul_regfile``          4,348        4,344        4,348        4,344
-``lul_candidate_queue``  3,661        3,658        3,660        3,658
-``lul_sequencer``        3,172        3,160        3,172        3,160
-top level                897          56           926          56
-``lul_output``           695          694          695          694
-``lul_param_store``      562          533          558          533
-``lul_i2c_target``       378          377          378          377
-``lul_road_builder``     43           9            44           9
-``lul_mac_array``        26           7            14           3
-``lul_activation``       3            0            2            0
-=======================  ===========  ===========  ===========  ===========
+=========================  ==========  ==========  ===========  ===========
+Unit                       Barrel,     Barrel,     End-cap,     End-cap,
+                           road nJ     idle uW     road nJ      idle uW
+=========================  ==========  ==========  ===========  ===========
+``lul_ingest``             177.7       54,702.6    354.0        54,852.2
+``lul_fault_manager``      26.4        7,088.5     38.9         5,425.5
+``lul_regfile``            18.7        5,760.0     37.1         5,760.0
+``lul_candidate_queue``    14.7        4,049.2     28.8         4,021.4
+``lul_param_store``        15.2        1,324.3     19.1         1,334.4
+top level                  6.1         1,168.0     9.8          1,162.4
+``lul_output``             3.0         928.7       6.0          927.0
+``lul_i2c_target``         1.5         454.4       3.0          454.5
+``lul_sequencer``          3.4         220.3       4.8          219.6
+``lul_road_builder``       7.9         108.9       8.3          109.9
+``lul_mac_array``          68.1        6.9         69.7         3.6
+``lul_activation``         11.9        1.2         11.8         0.6
+=========================  ==========  ==========  ===========  ===========
 
-Nearly all of it is the internal power of flops that are clocked every cycle
-and hold their value through a multiplexer, some 3.5 uW per flop. The parameter
-banks, the MAC arrays, the activation units and the road builder sit behind
-their coarse gates and cost little.
+Nearly all of the idle power is the internal power of flops that see every
+clock edge and hold their value through a multiplexer. The FIFO entries of the
+ingest layers (``g_layer[*].u_layer.storage_q``, 9,984 flops) alone draw
+42.8 mW of the barrel build's 75.8 mW, followed by the fault manager's slot
+buffers (``step_q``, 6.3 mW), the ingest head codes (``head_code_q``,
+5.8 mW), the candidate headers (``header_q``, 4.0 mW) and the event counters
+(``count_q``, 3.9 mW). The TMR copies behind their own gates cost little. The
+whole road builder, whose TMR flops were estimated at about 2.1 mW on the free
+clock, now draws 0.11 mW. The MAC arrays and activation units sit behind their
+coarse gates while idle and take 80 nJ of the barrel energy per road, and the
+ingest takes half of it because its FIFO entries see every clock.
 
-5. Clock gating
-===============
+4. Clock gating checks
+======================
 
-Synthesis's automatic clock gating was tried on a copy of the flow
-(``SYNTH_CLOCK_GATING=1``), with parameter words, FIFO entries and TMR copies
-excepted so that they keep their hold multiplexers. It inserted no gate. Its
-report counts 1,577 register bits with an enable that is late or untimed, 2
-bits in sets too small for a gate and 2,145 kept bits, which are the TMR
-copies. No power figure of a gated netlist exists for that reason. The netlist
-misses the clock in the cell update and other paths, which makes many enables
-late, so the attempt should be repeated once timing closes. If automatic gating
-is kept in the flow, ``make synth`` checks from the register record of
-synthesis that no parameter word, FIFO entry or TMR copy sits behind an added
-gate and that no gate is shared by two copies of a TMR register, and fails on
-a breach.
+``make synth`` fails if one clock gate drives flops of two copies of a TMR
+register, or if a TMR copy has lost its hold multiplexer. The gate of every
+copy bit is taken from the register record of synthesis. For the multiplexer,
+an SMT solver is asked for every copy bit of the netlist whether its next value
+can follow the copy's own output while the other two copies agree, which the
+vote cannot tell. A copy whose gate can never close loads on every clock and
+is counted apart. The counts of both builds on this tree are given in the
+following table.
 
-The register groups of the following table are clocked every cycle through a
-hold multiplexer. The figures are those of the barrel build.
+=========================================  ==========  ==========
+Count                                      Barrel      End-cap
+=========================================  ==========  ==========
+TMR copy flops                             4,239       4,239
+with a hold multiplexer                    4,233       4,233
+loaded on every clock                      6           6
+behind no clock gate                       0           0
+clock gates shared by two copies           0           0
+=========================================  ==========  ==========
 
-=========================================  ========================  =======  ==========  ===============================================
-Register group                             Unit                      Flops    Power, uW   Proposed gate
-=========================================  ========================  =======  ==========  ===============================================
-``g_layer[*].u_layer.u_fifo.storage_q``    ``lul_ingest``            9,984    34,664      one gate per layer FIFO, open on a write, hold
-                                                                                          multiplexers kept
-``step_q``                                 ``lul_fault_manager``     1,408    4,889       one gate per slot buffer, open on its write
-``g_layer[*].u_layer.head_q``              ``lul_ingest``            1,024    3,555       the layer FIFO's gate, open on a write or pop
-``header_q``                               ``lul_candidate_queue``   912      3,166       one gate for the headers, open on a write
-``count_q``                                ``lul_regfile``           816      2,833       one gate per counter group, open on an event
-``g_committed[*].u_c.copy_q``, ``u_h``     ``lul_fault_manager``     1,056    3,666       one gate per TMR copy, open on load or
-                                                                                          refresh, hold multiplexers kept
-``g_layer[*].u_layer.newest_q``            ``lul_ingest``            384      1,333       the layer FIFO's gate
-``g_slot[*].u_slot.*.copy_q``              ``lul_sequencer``         870      3,021       one gate per TMR copy, open on load or
-                                                                                          refresh, hold multiplexers kept
-``u_queue.storage_q``                      ``lul_output``            192      667         one gate for the queue, open on a write, hold
-                                                                                          multiplexers kept
-=========================================  ========================  =======  ==========  ===============================================
+The six flops loaded on every clock are the copies of ``u_phase`` in the
+ingest and ``u_loss`` in the output, whose load input is tied high.
 
-The FIFO entries alone draw half of the power after reset. Gating every group
-of the table leaves some 6 mW in the other flops and 3 mW in logic and
-leakage, so the idle limit also needs the smaller groups gated and should be
-checked against the corner at which it is specified.
+5. Run time
+===========
+
+The run of ``make power`` on this tree took the wall times of the following
+table. Both builds ran at once on the shared machine, whose load average stood
+between 57 and 80 on its 8 cores throughout.
+
+=====================================================  ============  ============
+Step                                                   Barrel        End-cap
+=====================================================  ============  ============
+Synthesis with its checks                              7 min         7 min
+Gate-level run to the end of the roads window          25 min        29 min
+Cutting the dump into windows                          5 min         7 min
+Power analysis of both windows at both corners         25 min        25 min
+``make power``, both builds at once                    64 min        64 min
+=====================================================  ============  ============
+
+The dumps of the idle and roads windows take 0.19 GB and 1.4 GB (barrel) and
+0.18 GB and 2.0 GB (end-cap). Reading the roads dump takes most of the power
+analysis. A barrel run without a dump and with a 16-cycle high phase took
+6 minutes (2 min 19 s of CPU time) at a load average near 25, so the run time
+above is set mostly by the load.
+
+``make power-reset-BUILD`` runs the same flow on a single 500-cycle window that
+opens 1,000 cycles after the start of the test, before the parameters are
+loaded, and ends the run there.
