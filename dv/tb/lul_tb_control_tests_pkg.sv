@@ -215,6 +215,13 @@ package lul_tb_control_tests_pkg;
       env.read_counter(counter_address(name), value);
     endtask
 
+    // the committed orbit changed, so the aligner model restarts too
+    function void orbit_changed(int value);
+      env.orbit = value;
+      env.align.set_orbit(value);
+      env.synced = 1'b0;
+    endfunction
+
     // ------------------------------------------------------------------------
     // STATUS and alarm
     // ------------------------------------------------------------------------
@@ -329,13 +336,6 @@ package lul_tb_control_tests_pkg;
       end
       write_expect(first, data, expected, what);
     endtask
-
-    // the committed orbit changed, so the aligner model restarts too
-    function void orbit_changed(int value);
-      env.orbit = value;
-      env.align.set_orbit(value);
-      env.synced = 1'b0;
-    endfunction
 
     task automatic body();
       bit    [15:0] samples[$];
@@ -976,12 +976,6 @@ package lul_tb_control_tests_pkg;
   class test_reg_pointer extends test_i2c_corners;
     function new(lul_env env);
       super.new(env);
-    endfunction
-
-    function void orbit_changed(int value);
-      env.orbit = value;
-      env.align.set_orbit(value);
-      env.synced = 1'b0;
     endfunction
 
     task automatic body();
