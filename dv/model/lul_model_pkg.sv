@@ -244,10 +244,15 @@ package lul_model_pkg;
   // the third. new() stands for the first cycle out of reset, and the counter
   // reads 0 in it and the next one.
   //
-  // In the cycle of a bunch reset the close and the hits are handled as in
-  // any other cycle. An out-of-phase reset then flushes what the buffers hold
-  // at the end of the cycle, a hit stored in that cycle included, and sets
-  // the loss flag even when the buffers were empty.
+  // An out-of-phase bunch reset closes nothing in its cycle, normally or by
+  // the lap rule. The hits of that cycle are judged against P, and the reset
+  // then flushes what the buffers hold at the end of the cycle, a hit stored
+  // in that cycle included, and counts each of them in FLUSH alone. An
+  // in-phase reset leaves the close of its cycle alone.
+  //
+  // hold stands for a road builder that cannot take an event. While it is
+  // set no crossing closes normally, and the lap rule closes N without an
+  // event once d(N, counter) reaches ORBIT - 8.
   //
   // Hits are judged and buffered while ENABLE is 0, and only the events are
   // discarded. A hit is out of order when its distance from P' is not larger
@@ -264,6 +269,8 @@ package lul_model_pkg;
     int window;
     int min_hits;
     bit enable;
+
+    bit hold;
 
     int counter;
     bit second;   // the counter advances at the end of this cycle
@@ -284,19 +291,24 @@ package lul_model_pkg;
     int         discard_count[Layers];
     int         flush_count[Layers];
     bit         loss;
+    bit         lapped;
 
     int late_total;
     int order_total;
     int overflow_total;
     int discard_total;
     int flush_total;
+    int lapped_total;
     int layer_total[Layers];
+
+    localparam int LapDistance = 8;
 
     function new(int orbit = 3564, int window = 1);
       this.orbit   = orbit;
       this.window  = window;
       min_hits     = 8;
       enable       = 1'b0;
+      hold         = 1'b0;
       counter      = 0;
       second       = 1'b0;
       closed       = orbit - 1;
@@ -331,6 +343,7 @@ package lul_model_pkg;
       overflow_total = 0;
       discard_total  = 0;
       flush_total    = 0;
+      lapped_total   = 0;
       foreach (layer_total[l]) layer_total[l] = 0;
     endfunction
 
@@ -350,6 +363,7 @@ package lul_model_pkg;
       drop_discard   = '0;
       drop_flush     = '0;
       loss           = 1'b0;
+      lapped         = 1'b0;
       foreach (event_hits[l]) begin
         event_hits[l]    = '0;
         discard_count[l] = 0;
@@ -362,14 +376,16 @@ package lul_model_pkg;
       int span;
       int crossing;
       int offset;
+      bit flush;
 
       clear_outputs();
       loss = loss_pending;
       loss_pending = 1'b0;
+      flush = bunch_reset && counter != orbit - 1;
 
       // close
       next = (closed + 1) % orbit;
-      if (distance(next, counter) >= window) begin
+      if (!flush && !hold && distance(next, counter) >= window) begin
         event_closed   = 1'b1;
         event_crossing = next;
         for (int l = 0; l < Layers; l++) begin
@@ -387,6 +403,18 @@ package lul_model_pkg;
         end
         closed = next;
         event_valid = enable && $countones(event_mask) >= ((min_hits > 1) ? min_hits : 1);
+      end else if (!flush && distance(next, counter) >= orbit - LapDistance) begin
+        // lapped close, one head per layer
+        for (int l = 0; l < Layers; l++) begin
+          if (buffer[l].size() == 0) continue;
+          offset = distance(next, int'(buffer[l][0].crossing));
+          if (offset >= 1 && offset <= distance(next, counter)) continue;
+          void'(buffer[l].pop_front());
+          drop_discard[l] = 1'b1;
+          discard_count[l]++;
+        end
+        closed = next;
+        lapped = 1'b1;
       end
 
       // acceptance against P'
@@ -404,7 +432,7 @@ package lul_model_pkg;
 
       // bunch reset and counter
       if (bunch_reset) begin
-        if (counter != orbit - 1) begin
+        if (flush) begin
           for (int l = 0; l < Layers; l++) begin
             flush_count[l] = buffer[l].size();
             drop_flush[l]  = flush_count[l] > 0;
@@ -424,6 +452,7 @@ package lul_model_pkg;
       late_total     += $countones(drop_late);
       order_total    += $countones(drop_order);
       overflow_total += $countones(drop_overflow);
+      lapped_total   += int'(lapped);
       for (int l = 0; l < Layers; l++) begin
         discard_total  += discard_count[l];
         flush_total    += flush_count[l];

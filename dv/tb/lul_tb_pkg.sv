@@ -119,7 +119,11 @@ package lul_tb_pkg;
     FtOutQueue,      // output queue entry index places behind the oldest
     FtRoadEntry,     // road-table entry FaultRoad
     FtConfig,        // committed configuration
-    FtGateLatch      // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy
+    FtGateLatch,     // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy
+    FtHeadFlags,     // copy: TMR copy, FaultLayer head flags, bit 0 match, 1 uncorrectable
+    FtBuilderBusy,   // copy: TMR copy, road builder busy state
+    FtLaneInput,     // copy: datapath, index: lane register 0 to 11
+    FtTmrGate        // copy: TMR copy, gate latch of index 0 counter, 1 pool busy, 2 and 3 slot control
   } lul_fault_target_e;
 
   typedef enum int {
@@ -615,6 +619,20 @@ package lul_tb_pkg;
     // configuration error: 0 clear, 1 raised, 2 changing
     int            config_state;
 
+    // words are logged without an expectation while this is clear
+    bit            expect_words = 1'b1;
+
+    // Configuration error spans, used instead of config_state when any is
+    // given. A span is raised from a cycle in [rise_first, rise_last] until a
+    // cycle in [fall_first, fall_last].
+    longint        config_rise_first[$];
+    longint        config_rise_last [$];
+    longint        config_fall_first[$];
+    longint        config_fall_last [$];
+
+    // close to the start of its scan, road builder idle
+    localparam int ScanSlack = 48;
+
     function new();
       clear();
     endfunction
@@ -667,10 +685,17 @@ package lul_tb_pkg;
       string   text;
 
       if (^w !== 1'b0) lul_log::error($sformatf("parity: %s", word_text(w)));
-      if (config_state == 0 && w.flags.config_error)
-        lul_log::error($sformatf("config_error without a configuration error: %s", word_text(w)));
-      if (config_state == 1 && !w.flags.config_error)
-        lul_log::error($sformatf("config_error missing while the error is raised: %s", word_text(w)));
+      if (config_rise_first.size() == 0) begin
+        if (config_state == 0 && w.flags.config_error)
+          lul_log::error($sformatf("config_error without a configuration error: %s", word_text(w)));
+        if (config_state == 1 && !w.flags.config_error)
+          lul_log::error($sformatf("config_error missing while the error is raised: %s", word_text(w)));
+      end
+
+      if (!expect_words) begin
+        log_word(w, cycle, -1);
+        return;
+      end
 
       foreach (pending[i]) begin
         if (pending[i].crossing != int'(w.crossing)) continue;
@@ -697,6 +722,7 @@ package lul_tb_pkg;
           slot.seen       = 1'b1;
           slot.seen_cycle = cycle;
         end
+        check_config_error(w, pending[i].close_cycle, cycle);
         log_word(w, cycle, pending[i].close_cycle);
         retire(i);
         return;
@@ -722,6 +748,48 @@ package lul_tb_pkg;
       if (text == "") text = "\n          no candidate of this crossing and road";
       lul_log::error($sformatf("unexpected word %s%s", word_text(w), text));
       log_word(w, cycle, -1);
+    endfunction
+
+    // 1 when a span holds the error over the whole of [first, last], 0 when
+    // none touches it, 2 otherwise
+    function int config_raised(longint first, longint last);
+      int state = 0;
+      foreach (config_rise_first[k]) begin
+        if (last < config_rise_first[k] || first >= config_fall_last[k]) continue;
+        if (first >= config_rise_last[k] && last < config_fall_first[k]) return 1;
+        state = 2;
+      end
+      return state;
+    endfunction
+
+    function void set_config_rise(longint first, longint last);
+      config_rise_first.push_back(first);
+      config_rise_last.push_back(last);
+      config_fall_first.push_back(64'h7FFF_FFFF_FFFF_FFFF);
+      config_fall_last.push_back(64'h7FFF_FFFF_FFFF_FFFF);
+    endfunction
+
+    function void set_config_fall(longint first, longint last);
+      config_fall_first[$] = first;
+      config_fall_last[$]  = last;
+    endfunction
+
+    // A word carries config_error when the error was raised at the start of
+    // its event's scan or when it was queued. The word was queued at some
+    // cycle between the close and the port.
+    protected function void check_config_error(lul_decision_t w, longint close, longint cycle);
+      int at_scan;
+      int at_queue;
+      int expected;
+      if (config_rise_first.size() == 0) return;
+      at_scan  = config_raised(close, close + ScanSlack);
+      at_queue = config_raised(close, cycle);
+      if (at_scan == 1 || at_queue == 1) expected = 1;
+      else if (at_scan == 0 && at_queue == 0) expected = 0;
+      else expected = 2;
+      if (expected != 2 && w.flags.config_error != expected[0])
+        lul_log::error($sformatf("config_error %0b, expected %0b (event closed at cycle %0d): %s",
+                                 w.flags.config_error, expected[0], close, word_text(w)));
     endfunction
 
     protected function void log_word(lul_decision_t w, longint cycle, longint close);
@@ -854,6 +922,9 @@ package lul_tb_pkg;
     int                     window;
     int                     scrub;
     int                     alarm_mask;
+    bit                     alarm_mask_failing;
+    longint                 hold_from;
+    longint                 hold_until;
     byte unsigned           bank_image         [     2] [ParamBytes];
     lul_model               params             [     2];
     bit                     active_bank;
@@ -932,6 +1003,9 @@ package lul_tb_pkg;
       window          = ResetWindow;
       scrub           = ResetScrub;
       alarm_mask      = 0;
+      alarm_mask_failing = 1'b0;
+      hold_from       = -1;
+      hold_until      = -1;
       foreach (bank_image[b, a]) bank_image[b][a] = 8'h00;
       params[0]          = new();
       params[1]          = new();
@@ -1105,6 +1179,7 @@ package lul_tb_pkg;
       end
 
       foreach (hits[l]) hits[l] = vif.layer_hit[l];
+      align.hold = cycle >= hold_from && cycle < hold_until;
       align.cycle(vif.bunch_reset, vif.layer_valid, hits);
       if (vif.bunch_reset) synced = 1'b1;
       // A bunch reset or an ORBIT change that flushes nothing drops nothing, so
@@ -1118,7 +1193,9 @@ package lul_tb_pkg;
     endfunction
 
     function void make_event(int crossing, bit [31:0] mask, lul_hit_t hits[Layers]);
-      lul_event_exp e = new();
+      lul_event_exp e;
+      if (!sb.expect_words) return;
+      e = new();
       e.crossing    = crossing;
       e.mask        = mask;
       e.hits        = hits;
@@ -1559,8 +1636,14 @@ package lul_tb_pkg;
 
     task automatic set_alarm_mask(int mask);
       write_reg(RegAlarmMask, 8'(mask));
-      alarm_mask = mask;
+      alarm_mask         = mask;
+      alarm_mask_failing = 1'b0;
     endtask
+
+    // the mask in use, zero while ALARM_MASK fails its parity
+    function bit [7:0] mask_in_use();
+      return alarm_mask_failing ? 8'h00 : 8'(alarm_mask);
+    endfunction
 
     // A live change may meet events in flight, which are then allowed to
     // follow either the old or the new table
@@ -1804,7 +1887,10 @@ package lul_tb_pkg;
       if (param_double_min > 0) expect_count("PARAM_DOUBLE", param_double_min);
       check_count("FIFO_ECC", c.fifo_ecc);
       check_count("FIFO_CORRECTED", c.fifo_corrected);
-      check_count("LAPPED", c.lapped);
+      if (align_exact)
+        lul_log::check(c.lapped == sat(align.lapped_total), $sformatf(
+                       "LAPPED %0d, expected %0d", c.lapped, align.lapped_total));
+      else check_count("LAPPED", c.lapped);
       check_count("EVENT_PARITY", c.event_parity);
       check_count("MISMATCH", c.mismatch);
       check_count("CORRECTED_FIRST", c.corrected_first);
@@ -1885,8 +1971,8 @@ package lul_tb_pkg;
       lul_log::check(status == expected_status, $sformatf(
                      "STATUS 0x%02x, expected 0x%02x", status, expected_status));
       lul_log::check(
-          vif.alarm === |(status & ~8'(alarm_mask)), $sformatf(
-          "alarm_o %0b with STATUS 0x%02x and ALARM_MASK 0x%02x", vif.alarm, status, alarm_mask));
+          vif.alarm === |(status & ~mask_in_use()), $sformatf(
+          "alarm_o %0b with STATUS 0x%02x and mask 0x%02x in use", vif.alarm, status, mask_in_use()));
     endtask
   endclass
 
