@@ -55,5 +55,9 @@ interface lul_tb_if (
   int                                watch_bank;
   int                                watch_word;
   longint                            watch_change;
+  logic          [             1023:0] config_view;
+  lul_road_t                         road_entry;
+  longint                            road_entry_change;
+  int                                gate_edges;
 
 endinterface

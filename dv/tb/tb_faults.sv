@@ -36,6 +36,17 @@
 `define LUL_GATE_MAC1   `LUL_DUT.g_copy[1].u_mac_clock_gate.enable_q
 `define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
 `define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
+`define LUL_HEAD_FLAGS  `LUL_LAYER.u_head_flags.copy_q
+`define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_busy.copy_q
+`define LUL_LANES0      `LUL_MAC0.input_activation_q
+`define LUL_LANES1      `LUL_MAC1.input_activation_q
+`define LUL_TMR_COUNTER `LUL_DUT.u_ingest.u_counter
+`define LUL_TMR_BUSY    `LUL_DUT.u_candidate_queue.u_busy
+`define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
+`define LUL_TMR_SLOT1   `LUL_SLOT1.u_control
+
+// The ingest layer holds no voted head flags yet, and the path would stop
+// elaboration. The hook is compiled in with +define+LUL_HEAD_FLAGS_HOOK.
 
 module tb_faults
   import lul_pkg::*;
@@ -99,6 +110,16 @@ module tb_faults
       FtOutQueue:  return vector_t'(`LUL_OUT_QUEUE.storage_q[index]);
       FtRoadEntry: return vector_t'(`LUL_ROAD_ENTRY);
       FtConfig:    return vector_t'(`LUL_CONFIG);
+`ifdef LUL_HEAD_FLAGS_HOOK
+      FtHeadFlags: return vector_t'(`LUL_HEAD_FLAGS[copy]);
+`endif
+      FtBuilderBusy: return vector_t'(`LUL_ROAD_BUSY[copy]);
+`ifdef LUL_ENDCAP
+      FtLaneInput: return vector_t'(`LUL_LANES0[index]);
+`else
+      FtLaneInput:
+      return copy == 0 ? vector_t'(`LUL_LANES0[index]) : vector_t'(`LUL_LANES1[index]);
+`endif
       default:     return '0;
     endcase
   endfunction
@@ -160,6 +181,19 @@ module tb_faults
       FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
       FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
       FtConfig:    `LUL_CONFIG = value[$bits(`LUL_CONFIG)-1:0];
+`ifdef LUL_HEAD_FLAGS_HOOK
+      FtHeadFlags: `LUL_HEAD_FLAGS[copy] = value[$bits(`LUL_HEAD_FLAGS[0])-1:0];
+`else
+      FtHeadFlags: lul_log::error("upset of the head flags: hook not compiled in");
+`endif
+      FtBuilderBusy: `LUL_ROAD_BUSY[copy] = value[$bits(`LUL_ROAD_BUSY[0])-1:0];
+`ifdef LUL_ENDCAP
+      FtLaneInput: `LUL_LANES0[index] = value[$bits(`LUL_LANES0[0])-1:0];
+`else
+      FtLaneInput:
+      if (copy == 0) `LUL_LANES0[index] = value[$bits(`LUL_LANES0[0])-1:0];
+      else `LUL_LANES1[index] = value[$bits(`LUL_LANES1[0])-1:0];
+`endif
       default:     ;
     endcase
   endfunction
@@ -260,9 +294,25 @@ module tb_faults
     return mask;
   endfunction
 
+  // The copies of a TMR register are checked to agree in the cycle after a
+  // load, which an upset right after a load breaks. That check is switched
+  // off in the upset register until two edges have passed.
+  int quiet_cycles = 0;
+
+  always @(negedge vif.clk) begin
+    if (quiet_cycles > 0) begin
+      quiet_cycles--;
+      if (quiet_cycles == 0) $asserton(0, `LUL_DUT.u_road_builder.u_busy);
+    end
+  end
+
   function automatic void flip(int ch, int index);
     int                target = vif.fault_target[ch];
     int                copy = vif.fault_copy[ch];
+    if (target == FtBuilderBusy) begin
+      $assertoff(0, `LUL_DUT.u_road_builder.u_busy);
+      quiet_cycles = 3;
+    end
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
     $display("NOTE    [hook cycle %0d] upset of target %0d copy %0d entry %0d bits %0d %0d", cycle,
              target, copy, index, vif.fault_bit[ch], vif.fault_bit2[ch]);
@@ -280,7 +330,7 @@ module tb_faults
       armed[ch] = 1'b0;
       return;
     end
-    if (target == FtGateLatch) return;
+    if (target inside {FtGateLatch, FtTmrGate}) return;
     if (!armed[ch]) begin
       armed[ch]     = 1'b1;
       done[ch]      = 1'b0;
@@ -324,6 +374,7 @@ module tb_faults
     end
     vif.watch_bank = 0;
     vif.watch_word = 0;
+    vif.gate_edges = 0;
   end
 
   always @(negedge vif.clk) begin
@@ -334,7 +385,7 @@ module tb_faults
   // copies of the TMR register named by channel 0 disagree
   function automatic logic tmr_differ(int target, int index);
     if (!(target inside {FtCommittedH, FtCommittedC, FtSlotRoad, FtSlotRecords, FtSlotControl,
-                         FtCounter, FtBusy}))
+                         FtCounter, FtBusy, FtHeadFlags, FtBuilderBusy}))
       return 1'bx;
     return peek(target, 0, index) != peek(target, 1, index) ||
         peek(target, 0, index) != peek(target, 2, index);
@@ -370,6 +421,103 @@ module tb_faults
     end
   end
 
+  // the same for the gate of one copy of a TMR register
+  bit was_open;
+  always @(posedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) begin
+      if (vif.fault_request[ch] !== 1'b1 || vif.fault_target[ch] != FtTmrGate) continue;
+      if (armed[ch]) continue;
+      armed[ch] = 1'b1;
+      #1;
+      case (vif.fault_index[ch])
+        0: was_open = flip_tmr_gate_counter(vif.fault_copy[ch]);
+        1: was_open = flip_tmr_gate_busy(vif.fault_copy[ch]);
+        2: was_open = flip_tmr_gate_slot0(vif.fault_copy[ch]);
+        default: was_open = flip_tmr_gate_slot1(vif.fault_copy[ch]);
+      endcase
+      $display("NOTE    [hook cycle %0d] upset gate latch of TMR register %0d copy %0d, %s", cycle,
+               vif.fault_index[ch], vif.fault_copy[ch], was_open ? "closed early" : "extra edge");
+      if (!was_open) vif.gate_edges++;
+      vif.fault_count[ch]++;
+    end
+  end
+
+  // generate indices must be constants, so each copy is named
+  function automatic bit flip_tmr_gate_counter(int copy);
+    bit old;
+    case (copy)
+      0: begin
+        old = `LUL_TMR_COUNTER.g_copy[0].u_clock_gate.enable_q;
+        `LUL_TMR_COUNTER.g_copy[0].u_clock_gate.enable_q = !old;
+      end
+      1: begin
+        old = `LUL_TMR_COUNTER.g_copy[1].u_clock_gate.enable_q;
+        `LUL_TMR_COUNTER.g_copy[1].u_clock_gate.enable_q = !old;
+      end
+      default: begin
+        old = `LUL_TMR_COUNTER.g_copy[2].u_clock_gate.enable_q;
+        `LUL_TMR_COUNTER.g_copy[2].u_clock_gate.enable_q = !old;
+      end
+    endcase
+    return old;
+  endfunction
+
+  function automatic bit flip_tmr_gate_busy(int copy);
+    bit old;
+    case (copy)
+      0: begin
+        old = `LUL_TMR_BUSY.g_copy[0].u_clock_gate.enable_q;
+        `LUL_TMR_BUSY.g_copy[0].u_clock_gate.enable_q = !old;
+      end
+      1: begin
+        old = `LUL_TMR_BUSY.g_copy[1].u_clock_gate.enable_q;
+        `LUL_TMR_BUSY.g_copy[1].u_clock_gate.enable_q = !old;
+      end
+      default: begin
+        old = `LUL_TMR_BUSY.g_copy[2].u_clock_gate.enable_q;
+        `LUL_TMR_BUSY.g_copy[2].u_clock_gate.enable_q = !old;
+      end
+    endcase
+    return old;
+  endfunction
+
+  function automatic bit flip_tmr_gate_slot0(int copy);
+    bit old;
+    case (copy)
+      0: begin
+        old = `LUL_TMR_SLOT0.g_copy[0].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT0.g_copy[0].u_clock_gate.enable_q = !old;
+      end
+      1: begin
+        old = `LUL_TMR_SLOT0.g_copy[1].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT0.g_copy[1].u_clock_gate.enable_q = !old;
+      end
+      default: begin
+        old = `LUL_TMR_SLOT0.g_copy[2].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT0.g_copy[2].u_clock_gate.enable_q = !old;
+      end
+    endcase
+    return old;
+  endfunction
+
+  function automatic bit flip_tmr_gate_slot1(int copy);
+    bit old;
+    case (copy)
+      0: begin
+        old = `LUL_TMR_SLOT1.g_copy[0].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT1.g_copy[0].u_clock_gate.enable_q = !old;
+      end
+      1: begin
+        old = `LUL_TMR_SLOT1.g_copy[1].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT1.g_copy[1].u_clock_gate.enable_q = !old;
+      end
+      default: begin
+        old = `LUL_TMR_SLOT1.g_copy[2].u_clock_gate.enable_q;
+        `LUL_TMR_SLOT1.g_copy[2].u_clock_gate.enable_q = !old;
+      end
+    endcase
+  endfunction
+
   // --------------------------------------------------------------------------
   // Views for the tests
   // --------------------------------------------------------------------------
@@ -381,6 +529,11 @@ module tb_faults
     cycle++;
     vif.hook_cycle    <= cycle;
     vif.refresh_phase <= int'(`LUL_REFRESH);
+    vif.config_view   <= vector_t'(`LUL_CONFIG);
+    if (`LUL_ROAD_ENTRY !== vif.road_entry) begin
+      vif.road_entry        <= `LUL_ROAD_ENTRY;
+      vif.road_entry_change <= cycle;
+    end
     if (vector_t'(`LUL_BANK[vif.watch_bank][vif.watch_word]) !== watched) begin
       watched = vector_t'(`LUL_BANK[vif.watch_bank][vif.watch_word]);
       vif.watch_change <= cycle;

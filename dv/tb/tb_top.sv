@@ -9,6 +9,7 @@ module tb_top;
   import lul_tb_fault_tests_pkg::*;
   import lul_tb_control_tests_pkg::*;
   import lul_tb_campaign_pkg::*;
+  import lul_tb_review_tests_pkg::*;
 
 `ifdef LUL_ENDCAP
   localparam lul_cfg_t Cfg = LulCfgEndcap;
@@ -111,6 +112,7 @@ module tb_top;
     if (test == null) test = lul_fault_test_factory::create(name, env);
     if (test == null) test = lul_control_test_factory::create(name, env);
     if (test == null) test = lul_campaign_test_factory::create(name, env);
+    if (test == null) test = lul_review_test_factory::create(name, env);
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
       $fatal(1, "unknown test");

@@ -1,0 +1,816 @@
+// ============================================================================
+// lul_tb_review_tests_pkg.sv : tests of the third design review
+// ============================================================================
+
+package lul_tb_review_tests_pkg;
+  import lul_pkg::*;
+  import lul_model_pkg::*;
+  import lul_tb_pkg::*;
+  import lul_tb_tests_pkg::*;
+  import lul_tb_fault_tests_pkg::*;
+
+  // ==========================================================================
+  // Base of the review tests
+  // ==========================================================================
+
+  class lul_review_test extends lul_fault_test;
+    function new(lul_env env);
+      super.new(env);
+      env.max_cycles = 40_000_000;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Configuration bits
+    // ------------------------------------------------------------------------
+
+    // Positions of a field's bits in the guarded configuration register, in
+    // ascending order. The two values must differ in an even number of bits,
+    // so the parity bit stays, and in every bit of the field.
+    task automatic field_bits(bit [15:0] address, byte unsigned from, byte unsigned to,
+                              int width, output int positions[$]);
+      logic [1023:0] previous;
+      logic [1023:0] changed;
+      env.write_reg(address, from);
+      env.wait_cycles(4);
+      previous = env.vif.config_view;
+      env.write_reg(address, to);
+      env.wait_cycles(4);
+      changed = previous ^ env.vif.config_view;
+      positions.delete();
+      for (int b = 0; b < 1024; b++) if (changed[b] === 1'b1) positions.push_back(b);
+      lul_log::check(positions.size() == width, $sformatf(
+                     "testbench: 0x%04x moved %0d configuration bits from 0x%02x to 0x%02x, not %0d",
+                     address, positions.size(), from, to, width));
+    endtask
+
+    task automatic flip_config(int position);
+      arm(0, FtConfig, FmNow, 0, 0, position);
+      wait_applied(0, 4, "configuration upset");
+      disarm(0);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Stimulus
+    // ------------------------------------------------------------------------
+
+    // one random hit per layer, all on one straw
+    function void same_hits(int straw, output lul_hit_t hits[Layers]);
+      foreach (hits[l]) hits[l] = random_hit(straw, 50);
+    endfunction
+
+    // every road identical, so each hit of the straw passes all of them
+    task automatic all_roads(int base);
+      for (int r = 0; r < Roads; r++) env.write_road(r, base, 0, 1, 1'b1);
+    endtask
+
+    // All 32 layers hit at each of count crossings from the given one, each
+    // in the first cycle of its crossing. The hits are scheduled at most 16
+    // cycles ahead.
+    task automatic full_traffic(int first, int count, lul_hit_t hits[Layers]);
+      longint at = env.cycle_of(first);
+      for (int i = 0; i < count; i++) begin
+        while (at + 2 * i > env.cycle + 16) @(posedge env.vif.clk);
+        foreach (hits[l]) begin
+          lul_hit_t hit = hits[l];
+          hit.crossing = CrossingWidth'((first + i) % env.orbit);
+          env.schedule_hit(l, at + 2 * i, hit);
+        end
+      end
+    endtask
+
+    // cycle in which the model closes a crossing
+    function longint close_of(int crossing);
+      return env.cycle_of((crossing + env.window) % env.orbit);
+    endfunction
+
+    task automatic clear_status();
+      env.write_reg(RegStatus, 8'hFF);
+      env.status_cleared = 8'hFF;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // lap_threshold (TR-2)
+  // ==========================================================================
+
+  // Every layer is hit at every crossing and all 64 roads pass, so the road
+  // builder writes out 64 candidates for every event it takes and the closed
+  // pointer falls behind by the age of a full FIFO and the wait of the second
+  // event buffer. LAPPED must stay zero at ORBIT = 2,300 and count at
+  // ORBIT = 2,100. The words are not scored, because the model closes every
+  // crossing at once.
+  class test_lap_threshold extends lul_review_test;
+    localparam int Orbits = 4;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // every counter in one transfer, by register address
+    task automatic read_block(output int unsigned value[bit [15:0]]);
+      byte unsigned data[$];
+      env.read_regs(RegDropBase, 16'h0170 - RegDropBase, data);
+      value.delete();
+      for (int i = 0; i + 1 < data.size(); i += 2) value[RegDropBase+16'(i)] = {data[i+1], data[i]};
+    endtask
+
+    // outcome: 0 LAPPED zero, 1 LAPPED counts, 2 only reported
+    task automatic phase(int orbit, int outcome);
+      lul_hit_t    hits[Layers];
+      int unsigned c   [bit [15:0]];
+      longint      drop_sum;
+      longint      layer_sum = 0;
+
+      env.set_enable(1'b0);
+      env.set_orbit(orbit);
+      env.sync_counter();
+      env.write_reg(RegControl, 8'(1 << CtrlClear));
+      env.set_enable(1'b1);
+
+      same_hits(100, hits);
+      full_traffic(env.crossing_ahead(4), Orbits * orbit, hits);
+      while (env.stimulus_pending()) env.wait_cycles(16);
+      env.wait_cycles(6000);
+
+      read_block(c);
+      drop_sum = longint'(c[RegLate]) + c[RegOrder] + c[RegOverflow] + c[RegDiscard] + c[RegFlush]
+          + c[RegFifoEcc];
+      for (int l = 0; l < Layers; l++) layer_sum += c[RegDropBase+16'(2*l)];
+      lul_log::note($sformatf(
+                    "ORBIT %0d: LAPPED %0d, DISCARD %0d, OVERFLOW %0d, CANDIDATES %0d, CAND_OVERFLOW %0d",
+                    orbit, c[RegLapped], c[RegDiscard], c[RegOverflow], c[RegCandidates],
+                    c[RegCandOverflow]));
+      if (outcome == 1)
+        lul_log::check(c[RegLapped] > 0, $sformatf("ORBIT %0d: LAPPED 0 under full traffic", orbit));
+      else if (outcome == 0)
+        lul_log::check(c[RegLapped] == 0, $sformatf(
+                       "ORBIT %0d: LAPPED %0d under full traffic, above the lap threshold", orbit,
+                       c[RegLapped]));
+      // OVERFLOW saturates under this traffic, and its sum is then a bound
+      if (c[RegOverflow] == 16'hFFFF)
+        lul_log::check(layer_sum >= drop_sum, $sformatf(
+                       "ORBIT %0d: DROP_L add up to %0d, below the saturated reasons %0d", orbit,
+                       layer_sum, drop_sum));
+      else
+        lul_log::check(layer_sum == drop_sum, $sformatf(
+                       "ORBIT %0d: DROP_L add up to %0d, the reasons to %0d", orbit, layer_sum,
+                       drop_sum));
+      lul_log::check(c[RegLate] == 0 && c[RegOrder] == 0, $sformatf(
+                     "ORBIT %0d: LATE %0d, ORDER %0d", orbit, c[RegLate], c[RegOrder]));
+      lul_log::check(c[RegOverflow] > 0, $sformatf("ORBIT %0d: OVERFLOW 0 under full traffic",
+                                                   orbit));
+      lul_log::check(c[RegMismatch] == 0 && c[RegInputError] == 0 && c[RegEventParity] == 0,
+                     $sformatf("ORBIT %0d: fault counters moved", orbit));
+    endtask
+
+    task automatic body();
+      int probe;
+      bring_up(8, 0, 1);
+      all_roads(100);
+      env.sb.expect_words = 1'b0;
+
+      // +LAP_PROBE=ORBIT runs that orbit alone, to measure the threshold
+      if ($value$plusargs("LAP_PROBE=%d", probe)) phase(probe, 2);
+      else begin
+        phase(2300, 0);
+        phase(2100, 1);
+      end
+      foreach (env.sb.words[i])
+        lul_log::check(env.sb.words[i].hit_count == 32 && env.sb.words[i].flags.uncorrectable == 0,
+                       $sformatf("word with a partial event or a fault: %s", word_text(
+                                 env.sb.words[i])));
+      env.set_enable(1'b0);
+      env.wait_cycles(2000);
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // bunch_reset_while_lapping (TR-3)
+  // ==========================================================================
+
+  // An out-of-phase bunch reset in the cycle of a close wins and closes
+  // nothing. Every hit it removes, a head with a double-bit error included,
+  // is counted in FLUSH and DROP_L alone, and LAPPED does not move in its
+  // cycle. The lapped close is set up by two events of 63 candidates each,
+  // which keep both event buffers busy for about 520 cycles, while crossing N
+  // waits until it reaches the lap distance of ORBIT = 160.
+  class test_bunch_reset_lapping extends lul_review_test;
+    localparam int Orbit = 160;
+    localparam int Lap   = 8;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // A reset in the cycle in which crossing N closes normally
+    task automatic normal_close(int window);
+      bit       [31:0] valid;
+      lul_hit_t        hits  [Layers];
+      int              crossing;
+      longint          reset_at;
+      int              first = env.sb.words.size();
+      int unsigned     flushed = env.align.flush_total;
+
+      env.set_enable(1'b0);
+      env.configure(threshold, 8, 0, window);
+      env.set_enable(1'b1);
+      crossing = env.crossing_ahead(10);
+      for (int k = 0; k < window; k++) begin
+        road_hits(road_a, AllLayers, valid, hits);
+        void'(env.schedule_event((crossing + k) % env.orbit, valid, hits));
+      end
+      reset_at = close_of(crossing);
+      env.schedule_bunch_reset(reset_at);
+      env.wait_until(reset_at + 2);
+      env.wait_cycles(1000);
+      lul_log::check(env.align.flush_total - flushed == 32 * window, $sformatf(
+                     "testbench: %0d hits flushed in the model, expected %0d",
+                     env.align.flush_total - flushed, 32 * window));
+      one_road(road_b);
+      lul_log::check(env.sb.words.size() == first + 1, $sformatf(
+                     "WINDOW %0d: %0d words after a reset at a close, expected 1", window,
+                     env.sb.words.size() - first));
+    endtask
+
+    // A reset in the cycle of the lapped close of N (phase 0) or one cycle
+    // after it (phase 1)
+    task automatic lapped_close(int phase, bit head_error);
+      bit       [31:0] valid;
+      lul_hit_t        hits     [Layers];
+      int              crossing;
+      longint          reset_at;
+      int unsigned     lapped = env.align.lapped_total;
+
+      crossing = env.crossing_ahead(12);
+      same_hits(60, hits);
+      void'(env.schedule_event((crossing + Orbit - 2) % Orbit, AllLayers, hits));
+      void'(env.schedule_event((crossing + Orbit - 1) % Orbit, AllLayers, hits));
+      road_hits(road_b, AllLayers, valid, hits);
+      void'(env.schedule_event(crossing, valid, hits));
+      road_hits(road_b, 32'h0000_FF00, valid, hits);
+      void'(env.schedule_event((crossing + 1) % Orbit, valid, hits));
+
+      // both buffers busy from the close of N - 1
+      env.hold_from  = close_of((crossing + Orbit - 1) % Orbit) + 1;
+      reset_at       = env.cycle_of((crossing + Orbit - Lap) % Orbit, phase, 40);
+      env.hold_until = reset_at + 1;
+      env.schedule_bunch_reset(reset_at);
+      if (head_error) begin
+        env.wait_until(reset_at - 100);
+        arm(0, FtFifoHead, FmNow, 0, 0, 20 + 1, 20 + 4);
+        wait_applied(0, 4, "FIFO head");
+        disarm(0);
+      end
+      env.wait_until(reset_at + 2);
+      lul_log::check(env.align.lapped_total - lapped == phase, $sformatf(
+                     "testbench: %0d lapped closes in the model for phase %0d",
+                     env.align.lapped_total - lapped, phase));
+      // the road builder finishes the write-out before the next hits
+      env.wait_cycles(1500);
+      env.drain(3000);
+      one_road(road_b);
+    endtask
+
+    task automatic body();
+      start_up();
+      env.overflow_allowed = 1'b1;
+
+      normal_close(1);
+      normal_close(4);
+
+      env.set_enable(1'b0);
+      env.configure(threshold, 8, 0, 1);
+      env.set_orbit(Orbit);
+      env.sync_counter();
+      for (int r = 0; r < Roads; r++) if (r != road_b) env.write_road(r, 60, 0, 1, 1'b1);
+      env.set_enable(1'b1);
+      lapped_close(0, 1'b1);
+      lapped_close(1, 1'b0);
+      lul_log::note($sformatf("model: FLUSH %0d, DISCARD %0d, LAPPED %0d", env.align.flush_total,
+                              env.align.discard_total, env.align.lapped_total));
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // upset_head_match (TR-4)
+  // ==========================================================================
+
+  // One copy of the match or the uncorrectable flag of layer 5's head is
+  // flipped while the head holds a hit of N + k, k = 1 to 6, with WINDOW = 7.
+  // The flags are voted, so every word must be the model's without a flag.
+  class test_upset_head_match extends lul_review_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      bit       [31:0] valid;
+      lul_hit_t        hits  [Layers];
+      int              crossing;
+      longint          at;
+
+      start_up(7);
+      for (int flag = 0; flag < 2; flag++)
+        for (int k = 1; k <= 6; k++) begin
+          road_hits(road_a, AllLayers, valid, hits);
+          crossing = env.crossing_ahead(6);
+          at = env.schedule_event(crossing, valid, hits);
+          // N = crossing - 6 while the counter holds the crossing, and one
+          // more for each step
+          env.wait_until(at + 2 * (6 - k) + 1);
+          arm(0, FtHeadFlags, FmNow, (flag + k) % 3, 0, flag);
+          wait_applied(0, 4, "head flag");
+          disarm(0);
+          env.drain(3000);
+        end
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // config_upset_alarm (TR-5)
+  // ==========================================================================
+
+  // Each bit of ALARM_MASK = 0x00 is flipped. The mask then fails its parity,
+  // a mask of zero is used, and alarm_o rises with STATUS.CONFIG_ERROR even
+  // when the upset bit is bit 5.
+  class test_config_upset_alarm extends lul_review_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      int position[$];
+      start_up();
+      field_bits(RegAlarmMask, 8'h00, 8'hFF, 8, position);
+      env.set_alarm_mask(8'h00);
+      clear_status();
+      expect_alarm_now(1'b0, "before the upsets");
+
+      foreach (position[b]) begin
+        env.sb.config_state = 2;
+        flip_config(position[b]);
+        env.alarm_mask_failing = 1'b1;
+        env.wait_cycles(8);
+        lul_log::check(env.vif.alarm === 1'b1, $sformatf(
+                       "alarm_o low after an upset of ALARM_MASK bit %0d", b));
+        env.sb.config_state = 1;
+        one_road();
+        check_status_bit(StConfigError, 1'b1, "CONFIG_ERROR");
+        env.sb.config_state = 2;
+        env.set_alarm_mask(8'h00);
+        env.wait_cycles(40);
+        env.sb.config_state = 0;
+        clear_status();
+        expect_alarm_now(1'b0, $sformatf("ALARM_MASK bit %0d written again", b));
+      end
+
+      // the same with the error masked by a good mask
+      env.set_alarm_mask(8'h20);
+      env.sb.config_state = 2;
+      flip_config(position[0]);
+      env.alarm_mask_failing = 1'b1;
+      env.wait_cycles(8);
+      lul_log::check(env.vif.alarm === 1'b1, "alarm_o low after an upset of ALARM_MASK = 0x20");
+      env.set_alarm_mask(8'h00);
+      env.wait_cycles(40);
+      env.sb.config_state = 0;
+      clear_status();
+      env.expect_count("CONFIG_PARITY", 9, 9);
+      one_road(road_b);
+      finish_checks();
+    endtask
+
+    task automatic expect_alarm_now(bit expected, string what);
+      env.wait_cycles(8);
+      lul_log::check(env.vif.alarm === expected, $sformatf(
+                     "%s: alarm_o %b, expected %b", what, env.vif.alarm, expected));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // road_write_during_writeout (TR-6)
+  // ==========================================================================
+
+  // Road 7 passes an event behind roads 0 to 6 and is rewritten so that its
+  // new window holds 3 layers of the event, below MIN_HITS = 4. The commit
+  // is swept from 8 cycles before the close to 120 cycles after it, across
+  // the scan and the write-out. The word of road 7 must come from the entry
+  // the scan used. A commit more than 16 cycles after the close must leave
+  // the event on the old entry, and an earlier one may give either.
+  class test_road_write_writeout extends lul_review_test;
+    localparam int Road   = FaultRoad;
+    localparam int Other  = 200;
+    localparam int Margin = 16;
+
+    int straw[2] = '{60, 120};
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // 24 layers on the current window of the road, 3 on the other one and 5
+    // on the roads before it
+    function void event_hits(int now, output lul_hit_t hits[Layers]);
+      foreach (hits[l]) begin
+        int s = (l < 24) ? straw[now] : (l < 27) ? straw[!now] : Other;
+        hits[l] = random_hit(s);
+      end
+    endfunction
+
+    task automatic body();
+      lul_hit_t hits[Layers];
+      longint   start;
+      int       delay;
+      int       now = 0;
+
+      bring_up(4, 0, 1);
+      for (int r = 0; r < Road; r++) env.write_road(r, Other, 0, 1, 1'b1);
+      start = env.cycle;
+      env.write_road(Road, straw[now], 0, 1, 1'b1);
+      delay = int'(env.vif.road_entry_change - start);
+      lul_log::note($sformatf("road entry taken %0d cycles after the write started", delay));
+      lul_log::check(delay > 0 && delay < 6000, "testbench: road entry change not seen");
+      env.set_enable(1'b1);
+
+      for (int offset = -8; offset <= 120; offset += 8) begin
+        int     crossing;
+        longint commit;
+        env.wait_cycles(200);
+        start    = env.cycle + 600;
+        commit   = start + delay;
+        crossing = env.crossing_at(commit - offset - 2 * env.window);
+        event_hits(now, hits);
+        void'(env.schedule_event(crossing, AllLayers, hits));
+        env.wait_until(start);
+        env.write_road(Road, straw[!now], 0, 1, 1'b1, offset < Margin);
+        now = !now;
+        env.drain(3000);
+        lul_log::note($sformatf("commit %0d cycles after the close, entry taken %0d cycles later than when idle",
+                                offset, env.vif.road_entry_change - commit));
+      end
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // refresh_collision (TR-7)
+  // ==========================================================================
+
+  // THRESHOLD, CONTROL and ROAD_r are written so that the commit falls in
+  // each of the 64 phases of the refresh strobe, and read back. Bytes of one
+  // transfer are 576 cycles apart, a multiple of 64, so CONTROL and THRESHOLD
+  // of one transfer commit in the same phase. Each transfer starts one cycle
+  // later in the strobe period than the one before.
+  class test_refresh_collision extends lul_review_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic start_in_phase(int phase);
+      while ((env.cycle + 1) % 64 != phase) @(posedge env.vif.clk);
+    endtask
+
+    task automatic body();
+      byte unsigned data[$];
+      bit           acks[$];
+      int           road;
+      start_up();
+      env.set_enable(1'b0);
+
+      for (int phase = 0; phase < 64; phase++) begin
+        bit       enable = phase % 2;
+        int       value = (37 * phase + 11) % 256;
+        bit [7:0] base = 8'(phase + 20);
+        road = 16 + phase % 48;
+
+        start_in_phase(phase);
+        env.write_regs(RegControl, '{8'(enable), 8'h00, 8'h00, 8'h00, 8'(value)}, acks);
+        lul_log::check(acks.size() == 5 && acks[0] && acks[4], $sformatf(
+                       "phase %0d: CONTROL or THRESHOLD write refused", phase));
+        env.read_regs(RegControl, 5, data);
+        lul_log::check(data[0] == 8'(enable), $sformatf(
+                       "phase %0d: CONTROL reads 0x%02x after writing 0x%02x", phase, data[0],
+                       enable));
+        lul_log::check(data[4] == 8'(value), $sformatf(
+                       "phase %0d: THRESHOLD reads 0x%02x after writing 0x%02x", phase, data[4],
+                       value));
+
+        start_in_phase(phase);
+        env.write_road(road, base, phase % 16, 1 + phase % 15, 1'b1);
+        env.wait_cycles(20);
+        env.read_regs(RegRoadBase + 16'(4 * road), 4, data);
+        lul_log::check(data[0] == base && data[1] == 8'(phase % 16) &&
+                       data[2] == 8'(1 + phase % 15) && data[3] == 8'h01, $sformatf(
+                       "phase %0d: ROAD_%0d reads %02x %02x %02x %02x", phase, road, data[0],
+                       data[1], data[2], data[3]));
+      end
+
+      // The last phase left ENABLE set, which refuses WINDOW. Roads 16 to 63
+      // now cover the straws of road_a, so the last roads run on road_b.
+      env.set_enable(1'b0);
+      env.configure(threshold, 8, 0, 1);
+      env.set_enable(1'b1);
+      one_road(road_b);
+      one_road(road_b, 20);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // gate_enable_upset (TR-9)
+  // ==========================================================================
+
+  // One copy of the road builder's voted busy state, and then the builder's
+  // gate latch, is flipped in one cycle of the scan and write-out of an
+  // event with 5 candidates, for every cycle from the close to 80 cycles
+  // after it. Every word must be the model's or carry a fault flag.
+  class test_gate_enable_upset extends lul_review_test;
+    localparam int Cycles = 80;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      bit       [31:0] valid;
+      lul_hit_t        hits  [Layers];
+      longint          close;
+      int              crossing;
+
+      start_up();
+      for (int r = 10; r < 14; r++) env.write_road(r, 60, 20, 2, 1'b1);
+      env.allow_faults(1'b1, 1'b1, 1'b1);
+      env.expect_count("MISMATCH", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_FIRST", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_SECOND", 0, 16'hFFFF);
+      env.expect_count("DOUBLE_FAULT", 0, 16'hFFFF);
+      env.expect_count("INPUT_ERROR", 0, 16'hFFFF);
+
+      for (int target = 0; target < 2; target++)
+        for (int offset = 0; offset < Cycles; offset++) begin
+          road_hits(road_a, first_layers(8), valid, hits);
+          crossing = env.crossing_ahead(6);
+          void'(env.schedule_event(crossing, valid, hits));
+          close = close_of(crossing);
+          env.wait_until(close + offset - 1);
+          if (target == 0) arm(0, FtBuilderBusy, FmNow, offset % 3, 0, (offset / 3) % 2);
+          else arm(0, FtGateLatch, FmNow, 0, 0, 0);
+          wait_applied(0, 4, target == 0 ? "busy state" : "gate latch");
+          disarm(0);
+          env.drain(3000);
+        end
+      env.allow_faults(1'b0, 1'b0, 1'b0);
+      for (int i = 0; i < 2; i++) one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // upset_lane_register (TR-10)
+  // ==========================================================================
+
+  // A bit of one of the 12 lane registers is flipped d cycles after the
+  // register loads, d = 0 to 18, the length of an end-cap step. The 2,280
+  // pairs of bit and cycle are sampled: each (register, cycle) pair once,
+  // with the bit drawn from the ten, two upsets per road. Every road must
+  // end correct or flagged.
+  class test_upset_lane_register extends lul_review_test;
+    localparam int Lanes     = 12;
+    localparam int StepCycle = 19;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      int pairs[$];
+      int corrected = 0;
+      int applied_total = 0;
+      start_up();
+      allow_votes();
+      env.allow_faults(1'b1, 1'b1, 1'b0);
+      env.expect_count("DOUBLE_FAULT", 0, 16'hFFFF);
+      for (int lane = 0; lane < Lanes; lane++)
+        for (int delay = 0; delay < StepCycle; delay++) pairs.push_back(lane * StepCycle + delay);
+      pairs.shuffle();
+
+      while (pairs.size() > 0) begin
+        int used = 0;
+        for (int ch = 0; ch < 2 && pairs.size() > 0; ch++) begin
+          int pair = pairs.pop_front();
+          arm(ch, FtLaneInput, FmLoad, 0, pair / StepCycle, $urandom_range(9), -1, 0, -1, -1, -1,
+              pair % StepCycle);
+          used++;
+        end
+        one_road(road_a, 12);
+        for (int ch = 0; ch < used; ch++) begin
+          applied_total += applied(ch);
+          disarm(ch);
+        end
+        corrected += int'(last_word().flags.corrected);
+      end
+      lul_log::note($sformatf("%0d upsets applied, %0d roads voted", applied_total, corrected));
+      lul_log::check(applied_total > Lanes * StepCycle / 2, $sformatf(
+                     "%0d of %0d upsets applied", applied_total, Lanes * StepCycle));
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // config_upset_in_flight (TR-11)
+  // ==========================================================================
+
+  // With the port stalled, an event is scanned while MIN_HITS or MIN_HT
+  // holds an upset value, and the register is written again before the
+  // words of that event are queued. Those words must carry config_error.
+  // Events scanned before the upset and after the rewrite give the words of
+  // the written value.
+  class test_config_upset_in_flight extends lul_review_test;
+    localparam int QueueFill = 6;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic one_event(int road, int layers);
+      longint at;
+      send_road(road, layers, 3, 0, at);
+      env.wait_cycles(400);
+    endtask
+
+    // road_a with 20 layers and two high-threshold hits, road_b with 4
+    // layers and none
+    task automatic event_pair();
+      bit       [31:0] valid;
+      lul_hit_t        hits  [Layers];
+      bit       [31:0] valid_b;
+      lul_hit_t        hits_b[Layers];
+      road_hits(road_a, first_layers(20), valid, hits);
+      foreach (hits[l]) hits[l].ht = l < 2;
+      road_hits(road_b, first_layers(32) & ~first_layers(28), valid_b, hits_b);
+      foreach (hits_b[l]) if (valid_b[l]) begin
+        hits[l]    = hits_b[l];
+        hits[l].ht = 1'b0;
+        valid[l]   = 1'b1;
+      end
+      void'(env.schedule_event(env.crossing_ahead(6), valid, hits));
+      env.wait_cycles(400);
+    endtask
+
+    task automatic upset_case(string label, int position, int min_hits, int min_ht,
+                              bit [15:0] address, byte unsigned written);
+      lul_model road_table;
+      lul_view  upset_view;
+      lul_view  written_view;
+      longint   rise;
+      longint   fall;
+
+      // words enough to fill the output queue and hold both slots
+      env.ready_percent = 0;
+      for (int i = 0; i < QueueFill; i++) one_event(road_a, 32);
+      event_pair();
+      env.wait_cycles(300);
+
+      road_table = env.table_copy();
+      road_table.set_config(threshold, min_hits, min_ht);
+      upset_view = new(road_table, env.view.enable);
+      written_view = env.view;
+      env.begin_change(upset_view);
+      rise = env.cycle;
+      flip_config(position);
+      env.sb.set_config_rise(rise, env.cycle + 4);
+      env.end_change();
+      env.wait_cycles(300);
+
+      event_pair();
+      env.wait_cycles(300);
+
+      env.begin_change(written_view);
+      fall = env.cycle;
+      env.write_reg(address, written);
+      env.sb.set_config_fall(fall, env.cycle + 8);
+      env.end_change();
+      env.wait_cycles(300);
+
+      event_pair();
+      env.ready_percent = 100;
+      env.drain(3000);
+      lul_log::note($sformatf("%s: %0d words so far", label, env.sb.words.size()));
+    endtask
+
+    task automatic body();
+      int min_hits_bits[$];
+      int min_ht_bits  [$];
+      start_up();
+      field_bits(RegMinHits, 8'd31, 8'd32, CountWidth, min_hits_bits);
+      field_bits(RegMinHt, 8'd31, 8'd32, CountWidth, min_ht_bits);
+      env.write_reg(RegMinHits, 8'd8);
+      env.write_reg(RegMinHt, 8'd0);
+      env.wait_cycles(40);
+      env.sb.config_state = 0;
+
+      upset_case("MIN_HITS 8 to 0", min_hits_bits[3], 0, 0, RegMinHits, 8'd8);
+      upset_case("MIN_HT 0 to 2", min_ht_bits[1], 8, 2, RegMinHt, 8'd0);
+      upset_case("MIN_HITS 8 to 12", min_hits_bits[2], 12, 0, RegMinHits, 8'd8);
+      env.expect_count("CONFIG_PARITY", 3, 3);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // tmr_gate_upset
+  // ==========================================================================
+
+  // The gate latch of one copy of the crossing counter, the pool busy bits
+  // and each slot's control state is flipped during a road, in two
+  // neighbouring cycles so that one of them finds the counter's gate closed.
+  // An extra edge reloads that copy with its own value, so every word must
+  // be the model's without a flag and no fault counter moves.
+  class test_tmr_gate_upset extends lul_review_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      longint at;
+      start_up();
+      for (int register = 0; register < 4; register++) begin
+        int edges = env.vif.gate_edges;
+        for (int copy = 0; copy < 3; copy++)
+          for (int when = 0; when < 4; when++) begin
+            int first = env.sb.words.size();
+            send_road((when / 2) ? road_b : road_a, 32, 3, 0, at);
+            env.wait_until(at + 20 + 113 * (when / 2) + when % 2);
+            arm(0, FtTmrGate, FmNow, copy, register, 0);
+            wait_applied(0, 4, "TMR gate latch");
+            disarm(0);
+            env.drain(3000);
+            lul_log::check(env.sb.words.size() == first + 1, $sformatf(
+                           "TMR gate %0d copy %0d: %0d words for one road", register, copy,
+                           env.sb.words.size() - first));
+          end
+        lul_log::check(env.vif.gate_edges > edges, $sformatf(
+                       "TMR gate %0d: no upset found its gate closed", register));
+      end
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Factory
+  // ==========================================================================
+
+  class lul_review_test_factory;
+    static function lul_test create(string name, lul_env env);
+      case (name)
+        "lap_threshold": begin
+          test_lap_threshold test = new(env);
+          return test;
+        end
+        "bunch_reset_while_lapping": begin
+          test_bunch_reset_lapping test = new(env);
+          return test;
+        end
+        "upset_head_match": begin
+          test_upset_head_match test = new(env);
+          return test;
+        end
+        "config_upset_alarm": begin
+          test_config_upset_alarm test = new(env);
+          return test;
+        end
+        "road_write_during_writeout": begin
+          test_road_write_writeout test = new(env);
+          return test;
+        end
+        "refresh_collision": begin
+          test_refresh_collision test = new(env);
+          return test;
+        end
+        "gate_enable_upset": begin
+          test_gate_enable_upset test = new(env);
+          return test;
+        end
+        "upset_lane_register": begin
+          test_upset_lane_register test = new(env);
+          return test;
+        end
+        "config_upset_in_flight": begin
+          test_config_upset_in_flight test = new(env);
+          return test;
+        end
+        "tmr_gate_upset": begin
+          test_tmr_gate_upset test = new(env);
+          return test;
+        end
+        default: return null;
+      endcase
+    endfunction
+  endclass
+
+endpackage
