@@ -85,9 +85,22 @@ SR-6     A bunch reset away from the wrap leaves the aligner thousands   high   
 A third review covered the changes made to the plan since the second review
 and found the cases of the following table. TR-1 is settled in the interface
 specification (section 4.4) and TR-7 in ``lul_tmr_reg``, whose load wins over the
-refresh and whose assertion checks every load. The other fixes are proposed and
-not yet in the design, and their covering tests do not exist yet. They stand in
-the known-issues list of the README.
+refresh and whose assertion checks every load. The rules of TR-3, TR-5, TR-6 and
+TR-11 are in the interface specification, and the reference model of the
+testbench follows them. The design gives every TMR copy its own clock gate
+(TR-8), and its road builder takes a new road entry only once the write-out in
+progress has ended (TR-6). The fixes of TR-3, TR-5 and TR-11 are not built, and
+the ingest layer has no voted head flags for TR-4. The covering tests run on
+both builds.
+
+On the design as it stands, ``refresh_collision``, ``road_write_during_writeout``,
+``gate_enable_upset``, ``upset_lane_register`` and ``tmr_gate_upset`` pass. The
+other five fail and are listed as known in the test list. ``bunch_reset_while_lapping``,
+``config_upset_alarm`` and ``config_upset_in_flight`` meet the cases of TR-3, TR-5
+and TR-11, and ``upset_head_match`` cannot reach the head flags. ``lap_threshold``
+counts no lapped crossing at ORBIT = 2,100, while a run of the same traffic at
+2,050 counted four, so the threshold lies between the two and well below the
+derived 2,190 of TR-2.
 
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
@@ -99,69 +112,71 @@ TR-1     Interface 4.4 says the pointer catches up one crossing a        low    
          catches up. ORBIT = 1,000 and a stall 200 cycles past the lap
          point give LAPPED = 100 by the rule and 200 by the text, with
          different discards and events afterwards.
-TR-2     The lap estimate leaves out the wait of the second event        low       Derive the threshold from the pop period, the FIFO depth and     ``lap_threshold`` (full traffic, all roads
-         buffer. With every layer hit at each crossing and all 64                  the wait of the second buffer, give it as about 2,190 crossings  passing, ORBIT = 2,100 and 2,300, LAPPED zero
-         roads passing, a layer pops every 512 cycles, so its head is              and measure it.                                                  only at 2,300)
+TR-2     The lap estimate leaves out the wait of the second event        low       Derive the threshold from the pop period, the FIFO depth and     ``lap_threshold`` (every layer hit at every
+         buffer. With every layer hit at each crossing and all 64                  the wait of the second buffer, give it as about 2,190 crossings  crossing, all 64 roads passing, ORBIT = 2,300
+         roads passing, a layer pops every 512 cycles, so its head is              and measure it.                                                  and then 2,100, LAPPED zero only at 2,300)
          8 x 256 = 2,048 crossings old at its close. That event then
          waits some 260 cycles for the other write-out, 130 crossings
          more. The span peaks near 2,180, so an orbit up to about
          2,190 laps, where the plan gives 2,060.
-TR-3     An out-of-phase bunch reset comes in a cycle in which N is      low       The reset takes precedence and closes nothing. Every hit it      ``bunch_reset_while_lapping``, with an
-         closed by the lap rule, and the head of layer 2 holds N. The              removes, the head included, is counted in FLUSH alone. The       assertion in ``unit-ingest`` that the DROP_L
-         lap close counts the hit in DISCARD and N in LAPPED, while the            interface states one reason for every removed hit.               increments of a cycle equal those of the six
-         reset counts the hit in FLUSH. The plan sets no precedence, so                                                                             reason counters
-         the hit can be counted twice, which breaks the DROP_L sum of
-         interface 8.2, and LAPPED may or may not move. A head that
-         turned uncorrectable meets FIFO_ECC the same way.
-TR-4     The registered match of a head with N lies outside the voted    medium    In the cycle after a close, off the close path, compare the      ``upset_head_match`` (match and uncorrectable
-         state. Layer 5 holds a hit of N + 3 at its head, and an upset             decoded crossing of every hit that left with N. On a difference  flags of each layer flipped with the head at
-         sets its match in the cycle before N closes. The hit joins                spoil the event's parity, so the event is discarded with         N + 1 to N + 7)
+TR-3     An out-of-phase bunch reset comes in a cycle in which N is      low       The reset takes precedence and closes nothing. Every hit it      ``bunch_reset_while_lapping`` (reset in the
+         closed by the lap rule, and the head of layer 2 holds N. The              removes, the head included, is counted in FLUSH alone. The       cycle of a normal close at WINDOW = 1 and 4,
+         lap close counts the hit in DISCARD and N in LAPPED, while the            interface states one reason for every removed hit.               and in and after the cycle of a lapped close
+         reset counts the hit in FLUSH. The plan sets no precedence, so                                                                             at ORBIT = 160 with a double-bit head error,
+         the hit can be counted twice, which breaks the DROP_L sum of                                                                               counters against the model), with an assertion
+         interface 8.2, and LAPPED may or may not move. A head that                                                                                 in ``unit-ingest`` that the DROP_L increments
+         turned uncorrectable meets FIFO_ECC the same way.                                                                                          of a cycle equal those of the six reason
+                                                                                                                                                    counters
+TR-4     The registered match of a head with N lies outside the voted    medium    In the cycle after a close, off the close path, compare the      ``upset_head_match`` (one copy of the match
+         state. Layer 5 holds a hit of N + 3 at its head, and an upset             decoded crossing of every hit that left with N. On a difference  and uncorrectable flags of layer 5 flipped
+         sets its match in the cycle before N closes. The hit joins                spoil the event's parity, so the event is discarded with         with the head at N + 1 to N + 6, WINDOW = 7)
          event N with good parity and is popped. The candidates of N               ``event_parity_o`` and loss. Holding both flags in the layer's
          gain a layer from another crossing, those of N + 3 lose it,               ``lul_tmr_reg`` also serves.
          and no flag or counter is raised.
-TR-5     ALARM_MASK = 0x00 and an upset sets its bit 5. The              low       Use a mask of zero while ALARM_MASK fails its parity.            ``config_upset_alarm`` (each bit of ALARM_MASK
-         configuration error rises and sets STATUS.CONFIG_ERROR, but                                                                                flipped, ``alarm_o`` rises every time)
-         that bit is now masked, so ``alarm_o`` stays low. The upset
+TR-5     ALARM_MASK = 0x00 and an upset sets its bit 5. The              low       Use a mask of zero while ALARM_MASK fails its parity.            ``config_upset_alarm`` (ALARM_MASK at 0x00
+         configuration error rises and sets STATUS.CONFIG_ERROR, but                                                                                with each bit flipped, and at 0x20 with bit 0
+         that bit is now masked, so ``alarm_o`` stays low. The upset                                                                                flipped, ``alarm_o`` rises every time)
          hides itself until a word carries config_error or the host
          reads STATUS.
-TR-6     The write-out recomputes a road's layers from the table entry,  medium    Take a new entry of road r only while no scan runs and r is in   ``road_write_during_writeout`` (a passing road
-         and a new entry is taken between scans, which includes the                no pass or pending mask, so the write-out of an event always     rewritten between its scan and its write-out,
-         write-out of the last event. Event E is scanned and road 9                uses the entry its scan used.                                    words checked against the model)
-         passes with 10 layers. While road 3 of E is written out, the
+TR-6     The write-out recomputes a road's layers from the table entry,  medium    Take a new entry of road r only while no scan runs and r is in   ``road_write_during_writeout`` (road 7
+         and a new entry is taken between scans, which includes the                no pass or pending mask, so the write-out of an event always     rewritten behind 7 passing roads, commit swept
+         write-out of the last event. Event E is scanned and road 9                uses the entry its scan used.                                    from 8 cycles before the close to 120 after
+         passes with 10 layers. While road 3 of E is written out, the                                                                               it, words checked against the model)
          builder takes a new entry of road 9 with another base. Road 9
          of E is then written with the layers of the new window, which
          can be none (hit_count 0), and its word differs from the
          model, which uses the old entry for E.
-TR-7     ``lul_tmr_reg`` loads on its enable and on the refresh strobe,  medium    A load takes precedence, and the refresh writes the voted value  ``refresh_collision`` (THRESHOLD, CONTROL and
-         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r written in each of the 64 phases of the
-         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     strobe)
+TR-7     ``lul_tmr_reg`` loads on its enable and on the refresh strobe,  medium    A load takes precedence, and the refresh writes the voted value  ``refresh_collision`` (CONTROL, THRESHOLD and
+         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r committed in each of the 64 phases of
+         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     the refresh strobe and read back)
          cycle. If the refresh takes the voted old value, the write is             the new value.
          acknowledged and lost, and every later word is decided at
          0x80. Pointers, busy bits and the bank pointer meet the same
          case once every 64 cycles.
 TR-8     The road builder's 594 TMR flops stay on the free clock. At     high      Give each TMR copy its own clock gate, open on its load or the   idle window of the power estimate with the
          the 3.5 uW per clocked flop of the power estimate they draw               refresh strobe, with the hold multiplexers kept, in the road     road builder and ingest listed, ``make synth``
-         about 2.1 mW while the block is idle, five times the 0.4 mW               builder and the ingest as the power estimate proposes for the    check that no gate is shared by two copies
-         limit. The voted ingest state, some 1,200 flops that the plan             sequencer. No gate is then shared by two copies, and an extra
-         puts behind no gate, adds about 4.2 mW.                                   edge from an upset gate latch reloads one copy's own value.
-TR-9     The builder's gate opens on a busy flop that the plan does not  medium    Open the gate on the OR of the voted busy and valid bits of the  ``gate_enable_upset`` (the gate enable flipped
-         list among the voted state. An upset clears it for one cycle              stages, never on a flop of its own.                              in each cycle of a scan and of a write-out)
-         of a write-out, and the gated registers miss one edge while
-         the voted word counter advances. The window bounds fall a word
+         about 2.1 mW while the block is idle, five times the 0.4 mW               builder and the ingest as the power estimate proposes for the    check that no gate is shared by two copies,
+         limit. The voted ingest state, some 1,200 flops that the plan             sequencer. No gate is then shared by two copies, and an extra    ``tmr_gate_upset`` (gate latch of one copy of
+         puts behind no gate, adds about 4.2 mW.                                   edge from an upset gate latch reloads one copy's own value.      the crossing counter, the pool busy bits and
+                                                                                                                                                    each slot's control state, words exact)
+TR-9     The builder's gate opens on a busy flop that the plan does not  medium    Open the gate on the OR of the voted busy and valid bits of the  ``gate_enable_upset`` (one copy of the
+         list among the voted state. An upset clears it for one cycle              stages, never on a flop of its own.                              builder's busy state, then its gate latch,
+         of a write-out, and the gated registers miss one edge while                                                                                flipped in each of the 80 cycles from the
+         the voted word counter advances. The window bounds fall a word                                                                             close, 5 candidates)
          behind, and the rest of the road is written with the layers of
          the wrong window and good parity. The scan in the other buffer
          loses the same edge for all 64 roads.
-TR-10    End-cap. The 12 lane registers load once per step and serve     medium    Load the lane registers again in the first cycle of pass 1,      ``upset_lane_register`` (end-cap, each bit of
-         both passes, and the rotation acts only at the multiplier                 from the committed h, which holds the previous step by then,     the 12 lane registers flipped in each cycle of
-         inputs. An upset of x0 in the cycle after the load, before                and from the record register. One upset then reaches one pass    a step, every road ends correct or flagged)
-         unit 0's product is registered, reaches all 16 issues alike.              only.
+TR-10    End-cap. The 12 lane registers load once per step and serve     medium    Load the lane registers again in the first cycle of pass 1,      ``upset_lane_register`` (each of the 228 pairs
+         both passes, and the rotation acts only at the multiplier                 from the committed h, which holds the previous step by then,     of lane register and step cycle once, with a
+         inputs. An upset of x0 in the cycle after the load, before                and from the record register. One upset then reaches one pass    drawn bit, every road correct or flagged, both
+         unit 0's product is registered, reaches all 16 issues alike.              only.                                                            builds)
          P1 = P2, the wrong h and c are committed and the score changes
          without a flag. One cycle in 19 of every lane register is
          exposed.
-TR-11    MIN_HITS = 8, and an upset of bit 3 makes it 0 and raises the   medium    Sample the configuration error with the cuts at the start of     ``config_upset_in_flight`` (each bit of
-         configuration error. Events scanned next pass roads of 1 to 7             each scan and carry it in the candidate header. A word sets      MIN_HITS and MIN_HT flipped and rewritten
-         layers into the pool. The host sees the alarm and writes                  config_error when the carried bit or the level at queuing is     while candidates wait, every word built on the
-         MIN_HITS = 8, which ends the error. The words of those                    set.                                                             upset flagged)
+TR-11    MIN_HITS = 8, and an upset of bit 3 makes it 0 and raises the   medium    Sample the configuration error with the cuts at the start of     ``config_upset_in_flight`` (MIN_HITS 8 to 0
+         configuration error. Events scanned next pass roads of 1 to 7             each scan and carry it in the candidate header. A word sets      and to 12, MIN_HT 0 to 2, written again while
+         layers into the pool. The host sees the alarm and writes                  config_error when the carried bit or the level at queuing is     the words wait behind a stalled port)
+         MIN_HITS = 8, which ends the error. The words of those                    set.
          candidates are queued later with config_error clear, so words
          built on the upset value leave unflagged.
 =======  ==============================================================  ========  ===============================================================  ==============================================
