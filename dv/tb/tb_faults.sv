@@ -37,16 +37,13 @@
 `define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
 `define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
 `define LUL_HEAD_FLAGS  `LUL_LAYER.u_head_flags.copy_q
-`define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_busy.copy_q
+`define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_buffers.copy_q
 `define LUL_LANES0      `LUL_MAC0.input_activation_q
 `define LUL_LANES1      `LUL_MAC1.input_activation_q
 `define LUL_TMR_COUNTER `LUL_DUT.u_ingest.u_counter
 `define LUL_TMR_BUSY    `LUL_DUT.u_candidate_queue.u_busy
 `define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
 `define LUL_TMR_SLOT1   `LUL_SLOT1.u_control
-
-// The ingest layer holds no voted head flags yet, and the path would stop
-// elaboration. The hook is compiled in with +define+LUL_HEAD_FLAGS_HOOK.
 
 module tb_faults
   import lul_pkg::*;
@@ -110,9 +107,7 @@ module tb_faults
       FtOutQueue:  return vector_t'(`LUL_OUT_QUEUE.storage_q[index]);
       FtRoadEntry: return vector_t'(`LUL_ROAD_ENTRY);
       FtConfig:    return vector_t'(`LUL_CONFIG);
-`ifdef LUL_HEAD_FLAGS_HOOK
       FtHeadFlags: return vector_t'(`LUL_HEAD_FLAGS[copy]);
-`endif
       FtBuilderBusy: return vector_t'(`LUL_ROAD_BUSY[copy]);
 `ifdef LUL_ENDCAP
       FtLaneInput: return vector_t'(`LUL_LANES0[index]);
@@ -181,11 +176,7 @@ module tb_faults
       FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
       FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
       FtConfig:    `LUL_CONFIG = value[$bits(`LUL_CONFIG)-1:0];
-`ifdef LUL_HEAD_FLAGS_HOOK
       FtHeadFlags: `LUL_HEAD_FLAGS[copy] = value[$bits(`LUL_HEAD_FLAGS[0])-1:0];
-`else
-      FtHeadFlags: lul_log::error("upset of the head flags: hook not compiled in");
-`endif
       FtBuilderBusy: `LUL_ROAD_BUSY[copy] = value[$bits(`LUL_ROAD_BUSY[0])-1:0];
 `ifdef LUL_ENDCAP
       FtLaneInput: `LUL_LANES0[index] = value[$bits(`LUL_LANES0[0])-1:0];
@@ -302,7 +293,7 @@ module tb_faults
   always @(negedge vif.clk) begin
     if (quiet_cycles > 0) begin
       quiet_cycles--;
-      if (quiet_cycles == 0) $asserton(0, `LUL_DUT.u_road_builder.u_busy);
+      if (quiet_cycles == 0) $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
     end
   end
 
@@ -310,7 +301,7 @@ module tb_faults
     int                target = vif.fault_target[ch];
     int                copy = vif.fault_copy[ch];
     if (target == FtBuilderBusy) begin
-      $assertoff(0, `LUL_DUT.u_road_builder.u_busy);
+      $assertoff(0, `LUL_DUT.u_road_builder.u_buffers);
       quiet_cycles = 3;
     end
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
