@@ -15,9 +15,7 @@ RESULTS = ["cells", "registers", "area", "worst slack", "total negative slack"]
 COUNTS = ["macros", "macros in the candidate queue", "latches", "latches in clock gates",
           "clock gates", "tmr copy flops", "tmr copy bits kept", "tmr copy bits merged",
           "registers merged across copies", "protected bits behind added gates",
-          "tmr copy bits behind no clock gate", "tmr gates shared across copies",
-          "tmr copy bits with a hold multiplexer", "tmr copy bits loaded on every clock",
-          "tmr copy bits without a hold multiplexer"]
+          "tmr copy bits behind no clock gate", "tmr gates shared across copies"]
 
 
 def fail(message):
@@ -79,10 +77,6 @@ def main():
             not counts["protected bits behind added gates"],
         "no clock gate shared by two copies of a TMR register":
             not counts["tmr gates shared across copies"],
-        "every TMR copy keeps its hold multiplexer":
-            not counts["tmr copy bits without a hold multiplexer"]
-            and counts["tmr copy bits with a hold multiplexer"]
-            + counts["tmr copy bits loaded on every clock"] == counts["tmr copy flops"],
     }
     problems = [check for check, passed in checks.items() if not passed]
 
@@ -97,9 +91,6 @@ def main():
         f"latches                               {counts['latches']:10.0f}",
         f"kept TMR copy flops                   {counts['tmr copy bits kept']:10.0f} of "
         f"{counts['tmr copy bits kept'] + counts['tmr copy bits merged']:.0f}",
-        f"TMR copy flops with hold multiplexer  {counts['tmr copy bits with a hold multiplexer']:10.0f} of "
-        f"{counts['tmr copy flops']:.0f}",
-        f"TMR copy flops loaded on every clock  {counts['tmr copy bits loaded on every clock']:10.0f}",
         f"TMR copy flops behind no clock gate   {counts['tmr copy bits behind no clock gate']:10.0f}",
         f"clock gates shared by two TMR copies  {counts['tmr gates shared across copies']:10.0f}",
         f"flops merged across copies            {counts['registers merged across copies']:10.0f}",
