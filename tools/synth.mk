@@ -49,6 +49,4 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	  grep '\[SDC-' $(SYNTH_DIR)/$*/synth.log; echo "constraints of $* not applied"; exit 1; \
 	fi
 	@grep -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/$*/synth.log || true
-	$(SYNTH_PYTHON) syn/tmr_hold.py --netlist $(SYNTH_DIR)/$*/lul_$*.v --liberty $(firstword $(SYNTH_LIBS)) \
-	  --registers $(SYNTH_DIR)/$*/registers.tsv --counts $(SYNTH_DIR)/$*/counts.rpt
 	$(SYNTH_PYTHON) syn/report.py --build $* --dir $(SYNTH_DIR)/$*
