@@ -161,26 +161,11 @@ ingest takes half of it because its FIFO entries see every clock.
 ======================
 
 ``make synth`` fails if one clock gate drives flops of two copies of a TMR
-register, or if a TMR copy has lost its hold multiplexer. The gate of every
-copy bit is taken from the register record of synthesis. For the multiplexer,
-an SMT solver is asked for every copy bit of the netlist whether its next value
-can follow the copy's own output while the other two copies agree, which the
-vote cannot tell. A copy whose gate can never close loads on every clock and
-is counted apart. The counts of both builds on this tree are given in the
-following table.
-
-=========================================  ==========  ==========
-Count                                      Barrel      End-cap
-=========================================  ==========  ==========
-TMR copy flops                             4,239       4,239
-with a hold multiplexer                    4,233       4,233
-loaded on every clock                      6           6
-behind no clock gate                       0           0
-clock gates shared by two copies           0           0
-=========================================  ==========  ==========
-
-The six flops loaded on every clock are the copies of ``u_phase`` in the
-ingest and ``u_loss`` in the output, whose load input is tied high.
+register, or if a TMR copy sits behind no gate. The gate of every copy bit is
+taken from the register record of synthesis. That every copy keeps its hold
+multiplexer is not read from the netlist. It is checked in simulation, where
+the tests ``tmr_gate_upset`` and ``gate_latch_upset`` give copies and gated
+groups an extra edge and expect every word to stay right.
 
 5. Run time
 ===========
