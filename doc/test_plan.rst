@@ -325,6 +325,240 @@ stalled.
 4. Formal proofs
 ================
 
+4.1 Method
+----------
+
+Each proof instantiates one unit in a harness module (``*_formal.sv``) at
+the smallest size its parameters allow. The harness drives the unit from free
+inputs, constrains them to the protocol of the neighbouring unit, keeps its
+own shadow state and states the properties as immediate assertions. SymbiYosys
+runs the proofs with Yosys and its ``read_slang`` frontend. The RTL is read
+with ``SYNTHESIS`` defined, so its own simulation assertions take no part.
+
+``make formal`` runs every proof in ``FORMAL_PROOFS`` through ``run.sh``, which
+passes a proof only when SymbiYosys ends with the status ``PASS``. A failed or
+undecided proof (``FAIL``, ``UNKNOWN``), a parse error, a missing status file or
+a missing tool fails the target. The tools are ``sby``, ``yosys``,
+``yosys-abc``, ``yices-smt2`` and ``bitwuzla``. ``make formal-NAME`` runs one proof, and the logs are written to
+``build/formal/``.
+
+Ordered data are checked with two tracked elements. The harness picks two
+arbitrary accepted words (or candidates) with a free input, counts the words
+ahead of each, and asserts that each leaves when its count reaches zero, with
+its own data, and that the second never leaves before the first. Because the
+choice is free, the proof covers every pair of words.
+
+Every proof is unbounded. The k-induction proofs state the induction depth,
+which is also the depth of their base case.
+
+4.2 Properties
+--------------
+
+The properties of each proof are listed in the following table. Run times were
+measured in one run of ``make formal`` (308 s in all) on a shared 8-core
+machine under a load average of 60 to 70, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 46 18 10 10
+
+   * - Proof
+     - Properties
+     - Engine
+     - Depth
+     - Time
+   * - ``tmr_reg``
+     - An arbitrary value loaded into one copy at any cycle, as often as
+       wanted, never changes ``q_o``, which always equals a plain reference
+       register. Every copy that has not been hit since the last load or
+       refresh holds the reference, so a refresh restores all three copies.
+       A second copy may be hit once the first is clean again.
+     - smtbmc yices
+     - k = 20
+     - 4 s
+   * - ``fifo``
+     - ``lul_fifo`` at depth 4: count equals accepted pushes less pops and
+       never exceeds the depth, ``full_o`` and ``empty_o`` follow the count,
+       and the two tracked words leave in order with their data, so nothing
+       is lost or duplicated.
+     - abc pdr
+     - unbounded
+     - 43 s
+   * - ``ingest_layer``
+     - The elastic FIFO of ``lul_ingest_layer`` at depth 4: a hit is taken
+       exactly when none of the late, order and overflow pulses names it, a
+       head leaves exactly when a flush, hit, discard or error pulse shows it,
+       the count stays within the depth and the flush count within the count,
+       and the two tracked hits leave in order with their decoded data, also
+       on ``hit_o``.
+     - smtbmc bitwuzla
+     - k = 3
+     - 57 s
+   * - ``candidate_queue``
+     - ``lul_candidate_queue`` at 8 entries: the busy entries are exactly the
+       candidate being filled, the waiting ones and the ones popped and not yet
+       released, and no entry is in two of these sets or twice in the waiting
+       list. The occupancy equals filling plus waiting plus held. The head is
+       never an entry that is held. The two tracked candidates are popped in
+       the order of their acceptance, each from the entry it was written to
+       and with the header it was accepted with.
+     - smtbmc bitwuzla
+     - k = 3
+     - 43 s
+   * - ``fault_manager``, ``fault_manager_endcap``
+     - ``lul_fault_manager`` in each build at full size: when the two first
+       results (A1 and B1, or P1 and P2) differ in any bit, the verdict
+       carries the mismatch or parameter flag. When no third result repeats a first one
+       (a double fault), the verdict carries the mismatch flag without the
+       corrected flag. A slot's committed state changes only at its road
+       start (to zero) or at a step commit of that slot, and then only to a
+       value held by two agreeing results: both first results, or a first
+       and a third. Agreeing first results without a parameter error are
+       committed. A head verdict carries a score backed in the same way.
+       A result of the slot's current generation is stored, with its written
+       bit, in the buffer of its copy and pass (one buffer entry, chosen
+       freely, is tracked).
+     - smtbmc yices
+     - k = 2
+     - 103 s, 58 s
+
+4.3 Abstractions
+----------------
+
+The following table lists what the harnesses leave out or replace, and why
+the proofs still hold for the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Abstraction
+     - Effect
+   * - Clock gate held open (``lul_clock_gate_open.sv``)
+     - Used by the TMR proof. Every gated copy keeps its hold multiplexer, so
+       an open gate acts as the clock enable that the gate stands for. The
+       gate latch itself, an extra edge from an upset latch and the glitch
+       behaviour are not proved.
+   * - TMR register as one register (``lul_tmr_reg_single.sv``)
+     - Used by the ingest, candidate pool and fault manager proofs, which
+       inject no upsets. The TMR proof shows that without upsets the voted
+       output equals this register.
+   * - Upsets in the TMR proof
+     - Yosys ``abstract -state`` loads a free value into one copy at every
+       edge where the harness raises that copy's upset signal.
+   * - Record RAM of the candidate pool
+     - Not in the cone of any property, so Yosys removes it. Record data are
+       not checked by the proof.
+   * - Window inputs of the ingest layer
+     - Orbit length, open crossing, counter and close are free inputs, not the
+       aligner's values. The FIFO properties hold for any of their values.
+   * - SECDED decoder
+     - ``$onehot`` is not supported by the frontend, so the proof script
+       rewrites the one use in the decoder into the equivalent mask test on
+       a copy in the proof folder.
+   * - Fault manager inputs
+     - Results, slot generations and road starts are free. The properties
+       concern the buffers of the commit slot and the committed state, and
+       do not depend on the datapath order.
+
+4.4 Simulation checks
+---------------------
+
+Each proof also exists as concurrent SVA in a bind file, which the unit
+testbench listed in the following table compiles. The FIFO, ingest and pool
+bind files keep a model queue of every word instead of two tracked ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Bind file
+     - Unit test
+     - Notes
+   * - ``lul_tmr_reg_sva.sv``
+     - ``prim``
+     - Bound into every TMR register of the test. The output check applies
+       while at most one copy differs from the reference in each bit.
+   * - ``lul_fifo_sva.sv``
+     - ``prim``
+     -
+   * - ``lul_ingest_layer_sva.sv``
+     - ``ingest``
+     - A head word that changes without a load was deposited by the
+       testbench, and that head is left out of the data check until it
+       leaves.
+   * - ``lul_candidate_queue_sva.sv``
+     - ``road``
+     - Checks the header of every popped candidate, not only of two.
+   * - ``lul_fault_manager_sva.sv``
+     - ``engine``
+     - Reads the buffers of the commit slot through the design's own
+       ``value`` and ``filled`` signals.
+
+4.5 Checks of the harnesses
+---------------------------
+
+Each harness was run once against a fault put by hand into a copy of the RTL
+or of the harness, outside the repository. The faults and their results are
+given in the following table. An induction that fails counts as a failure of
+``make formal``, because only ``PASS`` passes. The pool and fault manager
+faults were run before the header and stored-result properties were added to
+those harnesses, which only added assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``tmr_reg``
+     - upsets allowed in a second copy while the first is still dirty
+     - ``FAIL``, ``p_output``
+   * - ``fifo``
+     - tracked word A recorded with one bit flipped
+     - ``FAIL``, ``p_data_a``
+   * - ``ingest_layer``
+     - store written at the read pointer instead of the write pointer
+     - ``UNKNOWN``, ``p_code_b``
+   * - ``candidate_queue``
+     - allocation of the lowest busy entry
+     - ``UNKNOWN``, ``p_disjoint``
+   * - ``candidate_queue``
+     - waiting list not shifted at a pop
+     - ``UNKNOWN``, ``p_busy``
+   * - ``fault_manager``
+     - first results taken as equal once both are filled
+     - ``UNKNOWN``, ``p_first_flagged``
+   * - ``fault_manager``
+     - double fault taken only from an unresolved third pair
+     - ``UNKNOWN``, ``p_double_flagged``
+
+4.6 Limits
+----------
+
+The sequencer has no proof. Its retire bound needs a model of the datapath and
+fault manager that returns a verdict five cycles after the last issue cycle of
+every step, and a bound for a 32-layer road with third passes lies far beyond
+the depth that a bounded proof of both slots reaches here. The retire limit of
+4096 cycles is checked in simulation by the sequencer's own assertion.
+
+The candidate pool is proved at 8 entries, because at 4 entries
+``lul_candidate_queue.sv`` does not elaborate (the waiting-list tail is
+indexed with a 4-bit slice of a 3-bit count).
+
+The fault manager proofs take the verdict timing from the design (the commit
+register and the slot generation). They do not prove that every step gets a
+verdict.
+
+The engine unit test stops on the TMR assertion ``a_copies_agree`` in the
+sequencer slots before its end on the event-driven simulator, and does not
+compile on Verilator (``tb_engine.sv`` leaves ``config_error`` out of a
+pattern), so the fault manager bind has run only up to that point there.
+
+The mutual exclusion of ``late_o``, ``order_o`` and ``overflow_o`` and the
+window rules of the ingest layer are not proved.
+
 5. Continuous integration
 =========================
 
@@ -378,11 +612,6 @@ coverage model, end-cap         19 min          one Verilator build, ``-j 2``
 6. Known failures and limits
 ============================
 
-- The unit tests ``engine`` and ``ingest`` do not build. Their file lists lack
-  ``rtl/prim/lul_clock_gate.sv``, which ``lul_tmr_reg`` now instantiates, and
-  ``tb_engine`` builds a candidate header without the new ``config_error``
-  field. ``make coverage`` fails on them, and their units are measured through
-  the top-level tests only.
 - The cover points are counted in the testbench because Verilator reports no
   covergroup coverage. The covergroup ``cg_points`` is sampled in both
   simulators, and only the event-driven simulator reports its coverage.
