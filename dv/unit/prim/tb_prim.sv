@@ -641,7 +641,7 @@ module tb_prim;
     logic [39:0] body;
     body = {
       r.bank,
-      config_flag,
+      config_flag || r.config_error,
       loss_flag,
       r.input_error,
       r.param_error,
