@@ -286,14 +286,18 @@ module tb_faults
   endfunction
 
   // The copies of a TMR register are checked to agree in the cycle after a
-  // load, which an upset right after a load breaks. That check is switched
+  // load, which an upset right after a load breaks. The builder's buffer
+  // states and the head flags load in most cycles, so that check is switched
   // off in the upset register until two edges have passed.
   int quiet_cycles = 0;
 
   always @(negedge vif.clk) begin
     if (quiet_cycles > 0) begin
       quiet_cycles--;
-      if (quiet_cycles == 0) $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
+      if (quiet_cycles == 0) begin
+        $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
+        $asserton(0, `LUL_LAYER.u_head_flags);
+      end
     end
   end
 
@@ -302,6 +306,10 @@ module tb_faults
     int                copy = vif.fault_copy[ch];
     if (target == FtBuilderBusy) begin
       $assertoff(0, `LUL_DUT.u_road_builder.u_buffers);
+      quiet_cycles = 3;
+    end
+    if (target == FtHeadFlags) begin
+      $assertoff(0, `LUL_LAYER.u_head_flags);
       quiet_cycles = 3;
     end
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
