@@ -87,20 +87,22 @@ and found the cases of the following table. TR-1 is settled in the interface
 specification (section 4.4) and TR-7 in ``lul_tmr_reg``, whose load wins over the
 refresh and whose assertion checks every load. The rules of TR-3, TR-5, TR-6 and
 TR-11 are in the interface specification, and the reference model of the
-testbench follows them. The design gives every TMR copy its own clock gate
-(TR-8), and its road builder takes a new road entry only once the write-out in
-progress has ended (TR-6). The fixes of TR-3, TR-5 and TR-11 are not built, and
-the ingest layer has no voted head flags for TR-4. The covering tests run on
-both builds.
+testbench follows them. Every fix of the table is built. The ingest lets a
+bunch reset win over a close (TR-3) and holds the head flags in a
+``lul_tmr_reg`` (TR-4). ALARM_MASK is replaced by zero while it fails its parity
+(TR-5). The road builder takes a new entry only while no scan runs and no
+scanned event still writes that road out (TR-6), and opens its gate on its
+inputs and voted stage state (TR-9). Every TMR copy has its own clock gate
+(TR-8). Every pass of the end-cap build loads its own lane registers (TR-10).
+The configuration error is sampled with the cuts and carried in the candidate
+header to the word (TR-11).
 
-On the design as it stands, ``refresh_collision``, ``road_write_during_writeout``,
-``gate_enable_upset``, ``upset_lane_register`` and ``tmr_gate_upset`` pass. The
-other five fail and are listed as known in the test list. ``bunch_reset_while_lapping``,
-``config_upset_alarm`` and ``config_upset_in_flight`` meet the cases of TR-3, TR-5
-and TR-11, and ``upset_head_match`` cannot reach the head flags. ``lap_threshold``
-counts no lapped crossing at ORBIT = 2,100, while a run of the same traffic at
-2,050 counted four, so the threshold lies between the two and well below the
-derived 2,190 of TR-2.
+Every covering test of the table passes on both builds on the event-driven
+simulator (``make tests``), apart from ``lap_threshold``, which is listed as
+known. It counts no lapped crossing at ORBIT = 2,100, while a run of the same
+traffic at 2,050 counted four, so the threshold lies between the two and below
+the derived 2,190 of TR-2. The derivation is therefore not confirmed, and the
+measured range stands in the known issues.
 
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
