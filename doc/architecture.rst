@@ -116,8 +116,9 @@ so a layer pops once every 512 cycles (256 crossings), and the head of a full
 8-hit FIFO is 8 x 256 = 2,048 crossings old when its crossing is due. The close
 then waits some 260 cycles (130 crossings) for the second event buffer to be
 freed, so the span peaks near 2,180 and reaches ORBIT - 8 below an orbit of about
-2,190. These figures are derived from the road builder's RTL and have not been
-measured.
+2,190. The top-level test ``lap_threshold`` (``make tests``) measured no lapped
+crossing at an orbit of 2,100 and four at 2,050, so the threshold lies between
+the two, below this estimate. The estimate is kept as the known miss.
 
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its
