@@ -108,20 +108,23 @@ capacitance is extracted.
 3. Results
 ==========
 
-The figures of ``make power`` on this tree are given in the following table.
-The designers' clock gating of the units is not in this tree.
+The figures of ``make power`` on this tree, with the clock gates of every unit,
+are given in the following table.
 
 ==============================  ============  ============  ========  ============  ============
 Figure                          Barrel, typ   End-cap, typ  Limit     Barrel, slow  End-cap, slow
 ==============================  ============  ============  ========  ============  ============
-Energy per road                 354.6 nJ      591.3 nJ      50 nJ     287.3 nJ      480.7 nJ
-Idle power                      75.81 mW      74.27 mW      0.4 mW    61.81 mW      60.55 mW
-of which leakage                0.055 mW      0.048 mW                0.227 mW      0.198 mW
+Energy per road                 152.9 nJ      176.8 nJ      50 nJ     122.4 nJ      141.5 nJ
+Idle power                      6.49 mW       6.53 mW       0.4 mW    5.23 mW       5.24 mW
+of which leakage in the units   0.055 mW      0.049 mW                0.226 mW      0.202 mW
 ==============================  ============  ============  ========  ============  ============
 
-Both limits are missed by far. The end-cap build has no energy limit, and its
-figure is printed for comparison. Note that the leakage at the slow corner
-alone takes more than half of the idle limit.
+Both limits are still missed, the energy per road by a factor of three and the
+idle power by a factor of 16. The gating took the idle power from 75.8 mW to
+6.5 mW and the energy per road from 354.6 nJ to 152.9 nJ (barrel, typical
+corner, same windows). The end-cap build has no energy limit, and its figure is
+printed for comparison. Note that the leakage at the slow corner alone takes
+more than half of the idle limit.
 
 The power is shared among the units at the typical corner as the following
 table shows. The MAC array and activation rows hold both copies of the barrel
@@ -131,31 +134,31 @@ build.
 Unit                       Barrel,     Barrel,     End-cap,     End-cap,
                            road nJ     idle uW     road nJ      idle uW
 =========================  ==========  ==========  ===========  ===========
-``lul_ingest``             177.7       54,702.6    354.0        54,852.2
-``lul_fault_manager``      26.4        7,088.5     38.9         5,425.5
-``lul_regfile``            18.7        5,760.0     37.1         5,760.0
-``lul_candidate_queue``    14.7        4,049.2     28.8         4,021.4
-``lul_param_store``        15.2        1,324.3     19.1         1,334.4
-top level                  6.1         1,168.0     9.8          1,162.4
-``lul_output``             3.0         928.7       6.0          927.0
-``lul_i2c_target``         1.5         454.4       3.0          454.5
-``lul_sequencer``          3.4         220.3       4.8          219.6
-``lul_road_builder``       7.9         108.9       8.3          109.9
-``lul_mac_array``          68.1        6.9         69.7         3.6
-``lul_activation``         11.9        1.2         11.8         0.6
+``lul_mac_array``          87.5        6.9         89.2         3.6
+``lul_ingest``             14.9        4,434.1     28.9         4,442.9
+``lul_activation``         12.0        1.2         12.0         0.6
+``lul_param_store``        11.6        241.8       12.6         254.0
+``lul_fault_manager``      10.5        142.3       11.5         141.1
+``lul_road_builder``       7.6         105.4       8.0          106.0
+top level                  4.5         1,175.9     8.4          1,190.9
+``lul_sequencer``          3.5         219.6       4.8          222.0
+``lul_candidate_queue``    0.3         40.4        0.4          40.2
+``lul_i2c_target``         0.3         88.2        0.6          88.2
+``lul_regfile``            0.2         21.9        0.2          22.0
+``lul_output``             0.1         15.4        0.1          15.5
 =========================  ==========  ==========  ===========  ===========
 
-Nearly all of the idle power is the internal power of flops that see every
-clock edge and hold their value through a multiplexer. The FIFO entries of the
-ingest layers (``g_layer[*].u_layer.storage_q``, 9,984 flops) alone draw
-42.8 mW of the barrel build's 75.8 mW, followed by the fault manager's slot
-buffers (``step_q``, 6.3 mW), the ingest head codes (``head_code_q``,
-5.8 mW), the candidate headers (``header_q``, 4.0 mW) and the event counters
-(``count_q``, 3.9 mW). The TMR copies behind their own gates cost little. The
-whole road builder, whose TMR flops were estimated at about 2.1 mW on the free
-clock, now draws 0.11 mW. The MAC arrays and activation units sit behind their
-coarse gates while idle and take 80 nJ of the barrel energy per road, and the
-ingest takes half of it because its FIFO entries see every clock.
+The energy per road is now set by the MAC arrays, whose multipliers and adder
+trees switch for every product of both copies. Operand isolation of idle lanes
+and of the bias row is not built. The idle power is held by the ingest and the
+top level. Their largest register groups are the voted crossing counter, open
+pointer and span (about 0.36 mW together), which count every crossing, and
+the control state of the 32 layers (0.07 mW). Nearly half of the idle power is
+switching power (2.9 of 6.5 mW), which the report does not break down by net;
+the clock net to some 740 clock-gate cells and the free-running counters are
+the likely share, and the clock net is estimated here without a tree. Gating
+the crossing-counter copies between crossings and the clock of each layer's
+control state behind a per-layer gate are the next steps.
 
 4. Clock gating checks
 ======================
@@ -170,25 +173,11 @@ groups an extra edge and expect every word to stay right.
 5. Run time
 ===========
 
-The run of ``make power`` on this tree took the wall times of the following
-table. Both builds ran at once on the shared machine, whose load average stood
-between 57 and 80 on its 8 cores throughout.
-
-=====================================================  ============  ============
-Step                                                   Barrel        End-cap
-=====================================================  ============  ============
-Synthesis with its checks                              7 min         7 min
-Gate-level run to the end of the roads window          25 min        29 min
-Cutting the dump into windows                          5 min         7 min
-Power analysis of both windows at both corners         25 min        25 min
-``make power``, both builds at once                    64 min        64 min
-=====================================================  ============  ============
-
-The dumps of the idle and roads windows take 0.19 GB and 1.4 GB (barrel) and
-0.18 GB and 2.0 GB (end-cap). Reading the roads dump takes most of the power
-analysis. A barrel run without a dump and with a 16-cycle high phase took
-6 minutes (2 min 19 s of CPU time) at a load average near 25, so the run time
-above is set mostly by the load.
+The run of ``make power`` on this tree took 23 minutes of wall time for both
+builds at once, at a load average of about 15 on 8 cores: synthesis 2 minutes,
+the gate-level runs 9 minutes, cutting the dumps 2 minutes and the power
+analysis of both windows at both corners 9 minutes. The dumps of the roads
+window take about 1.4 GB (barrel) and 2.0 GB (end-cap).
 
 ``make power-reset-BUILD`` runs the same flow on a single 500-cycle window that
 opens 1,000 cycles after the start of the test, before the parameters are
