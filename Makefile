@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
@@ -198,3 +199,24 @@ power-reset-%: synth-%
 
 power-%: synth-%
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS),idle roads)
+
+# -----------------------------------------------------------------------------
+# Layout of both builds, outside CI
+# -----------------------------------------------------------------------------
+
+PNR_DIR   = $(BUILD)/pnr
+PNR_CORES ?= $(JOBS)
+
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(CONFIGS))
+
+pnr-%: synth-%
+	@[ -x "$(PNR_EXE)" ] || { echo "router not found"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*
+	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  PNR_BUILD=$* PNR_ROOT=$(CURDIR) PNR_NETLIST=$(CURDIR)/$(SYNTH_DIR)/$*/lul_$*.v \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; exit 1; }
+	PNR_RESULTS=$(PNR_DIR)/$*/results/ihp-sg13g2/lul_$*/base PNR_TOP=lul_$* \
+	  $(STA) -no_init -exit pnr/signoff.tcl > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -20 $(PNR_DIR)/$*/signoff.log; exit 1; }
+	$(PYTHON) pnr/report.py --build $* --dir $(PNR_DIR)/$* --synth $(SYNTH_DIR)/$*

@@ -40,8 +40,9 @@ set data_outputs [get_ports {
   alarm_o
 }]
 
-# rst_ni gets no delay. Its net is unbuffered until placement builds the
-# reset tree, so a delay here would time a load the netlist does not have yet.
+# rst_ni feeds only the three release chains of the reset synchronizer, so its
+# delays time their recovery and removal and nothing else.
+set reset_input [get_ports rst_ni]
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -51,6 +52,8 @@ set data_outputs [get_ports {
 # that the wire to the first flop stays short.
 set_input_delay -clock clk_i -max $input_max $data_inputs
 set_input_delay -clock clk_i -min $input_min $data_inputs
+set_input_delay -clock clk_i -max $input_max $reset_input
+set_input_delay -clock clk_i -min $input_min $reset_input
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 

@@ -1,0 +1,41 @@
+# ============================================================================
+# config.mk : layout of one build in the OpenROAD flow scripts
+# ============================================================================
+
+# PNR_BUILD, PNR_NETLIST and PNR_ROOT come from the project Makefile.
+export DESIGN_NAME         = lul_$(PNR_BUILD)
+export DESIGN_NICKNAME     = lul_$(PNR_BUILD)
+export PLATFORM            = ihp-sg13g2
+
+# netlist of synthesis, constraints shared with synthesis
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_ROOT)/syn/lul.sdc
+
+# ----------------------------------------------------------------------------
+# Candidate pool macros
+# ----------------------------------------------------------------------------
+
+PNR_SRAM                   = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+PNR_MACRO                  = RM_IHPSG13_2P_256x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(PNR_SRAM)/lef/$(PNR_MACRO).lef
+export ADDITIONAL_GDS       = $(PNR_SRAM)/gds/$(PNR_MACRO).gds
+export ADDITIONAL_SLOW_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS  = $(PNR_SRAM)/lib/$(PNR_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_fast_1p32V_m55C.lib
+export MACRO_PLACE_HALO     = 40 40
+export PDN_TCL              = $(PNR_ROOT)/pnr/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Floorplan, corners and repair
+# ----------------------------------------------------------------------------
+
+export CORNERS              = slow fast
+export CORE_UTILIZATION     = 50
+export PLACE_DENSITY        = 0.62
+export HOLD_SLACK_MARGIN    = 0.2
+export TNS_END_PERCENT      = 100
+
+# Decap cells break rule M1.b of the kit's sign-off deck, so fill only.
+export USE_FILL             = 1
+export FILL_CELLS           = sg13g2_fill_1 sg13g2_fill_2
