@@ -54,11 +54,13 @@ need(macros == 2, f"candidate pool macros placed: {macros}, expected 2")
 slack = {}
 figure = None
 for line in (run / "signoff.log").read_text().splitlines():
+    fields = line.split()
     if line.startswith("figure "):
-        figure = line.split()[1]
-    elif figure and line.startswith("worst slack"):
-        slack[figure] = float(line.split()[-1])
-        figure = None
+        figure = fields[1]
+    elif figure and len(fields) == 2 and re.fullmatch(r"-?[0-9.]+", fields[1]):
+        slack[figure] = min(slack.get(figure, float("inf")), float(fields[1]))
+    elif line.startswith("Error"):
+        failures.append(f"sign-off timing: {line}")
 for name in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
     need(name in slack, f"{name} slack missing from signoff.log")
     need(slack.get(name, -1.0) >= 0.0, f"negative {name} slack {slack.get(name)}")

@@ -20,6 +20,8 @@ read_verilog $results/6_final.v
 link_design $::env(PNR_TOP)
 read_sdc $results/6_final.sdc
 set_propagated_clock [all_clocks]
+# Antenna diodes are physical cells that the netlist leaves out, so the
+# extraction's warnings about their pins are expected.
 read_spef -corner slow $results/6_final.spef
 read_spef -corner fast $results/6_final.spef
 
@@ -29,10 +31,10 @@ read_spef -corner fast $results/6_final.spef
 
 foreach corner {slow fast} {
   puts "figure setup_$corner"
-  report_worst_slack -max -corner $corner -digits 3
+  report_checks -path_delay max -scenes $corner -format slack_only -digits 3
   puts "figure hold_$corner"
-  report_worst_slack -min -corner $corner -digits 3
+  report_checks -path_delay min -scenes $corner -format slack_only -digits 3
 }
-report_checks -path_delay max -corner slow -format end -group_path_count 5
-report_checks -path_delay min -corner fast -format end -group_path_count 5
+report_checks -path_delay max -scenes slow -format end -group_path_count 5
+report_checks -path_delay min -scenes fast -format end -group_path_count 5
 report_check_types -max_slew -max_capacitance -violators
