@@ -562,11 +562,12 @@ window rules of the ingest layer are not proved.
 5. Continuous integration
 =========================
 
-CI runs the targets of the following table. The upset campaign of 5,000 upsets
-per build took about 27 of the 69 minutes of the former CI run, and is now run
-outside CI by ``make upsets``. CI runs ``make upsets-short`` instead, the same
-flow with 500 upsets per build. The top-level tests are no longer run twice on
-Verilator, because ``make coverage`` runs them there with coverage built in.
+CI runs the targets of the following table, in this order. The upset campaign
+of 5,000 upsets per build took about 27 of the 69 minutes of the former CI run,
+and is now run outside CI by ``make upsets``. CI runs ``make upsets-short``
+instead, the same flow with 500 upsets per build. The top-level tests are no
+longer run on Verilator in CI. ``make coverage`` runs them there with coverage
+built in, and it stays outside CI until a full run of it has passed.
 
 ==================  ===============================================================
 Target              Contents
@@ -575,33 +576,22 @@ Target              Contents
 ``elab``            synthesis lint, latches, loops and undriven nets refused
 ``test``            unit tests and top-level tests on the event-driven simulator,
                     model cross-check, accuracy of the barrel build
-``coverage``        unit tests and top-level tests under Verilator with line and
-                    branch coverage and the cover points
 ``formal``          formal proofs of section 4
 ``mutants``         deliberate bugs, each to be caught by a test
 ``upsets-short``    500 single-bit upsets per build
 ==================  ===============================================================
 
-The proposed rule runs ``test`` and ``coverage`` side by side, because they
-share no files and each runs its tests ``JOBS`` at a time:
-
-.. code-block:: make
-
-   ci: lint elab
-   	$(MAKE) -j 2 test coverage JOBS=4
-   	$(MAKE) formal mutants upsets-short
-
-The times measured on the shared machine are given in the following table.
-They were taken at a load average of 40 to 75 on 8 cores with ``JOBS=2``, so they
-are far above what the machine gives when it runs CI alone. The whole of
-``test``, ``coverage``, ``mutants``, ``upsets-short`` and ``formal`` has not been
-timed, and whether the proposed rule stays within half an hour is not known.
+A full run of ``make ci`` has not been timed on this tree. The times measured on
+the shared machine are given in the following table. They were taken at a load
+average of 40 to 75 on 8 cores with ``JOBS=2``, except ``make formal``, which
+ran at a load average near 10.
 
 ==============================  ==============  ==================================================
 Run                             Time            Conditions
 ==============================  ==============  ==================================================
 ``make lint``                   70 s            both builds
 ``make elab``                   6 s             both builds
+``make formal``                 about 4 min     six proofs, one after the other
 coverage model, barrel          14 min          one Verilator build, ``-j 2``
 coverage model, end-cap         19 min          one Verilator build, ``-j 2``
 ``single_road`` under coverage  28 min          barrel model, 6.5 min of CPU time
