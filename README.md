@@ -114,7 +114,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Decisions agreeing with the float model (before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
 | Worst setup slack at 80 MHz, slow corner, layout estimate | +0.068 ns | +0.022 ns | 0 ns | `make synth` |
 | Worst setup slack, netlist with wire loads by fan-out, no repair | -0.660 ns | -0.190 ns | 0 ns | `make synth` |
-| Failing endpoints in that netlist view | 192 of 54,001 | 20 of 52,049 | 0 | `make synth` |
+| Failing endpoints in that netlist view | 192 of 54,007 | 20 of 52,055 | 0 | `make synth` |
 | Cells, flops, clock gates, area | 325,441, 36,808, 740, 4.76 mm2 | 287,277, 34,890, 730, 4.31 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
 | Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,446 of 4,446, 0, 0 | 4,446 of 4,446, 0, 0 | all, 0, 0 | `make synth` |
@@ -125,7 +125,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
-| Mutants killed or proved equivalent (deliberate test bugs) | MUTANTS | | 30 of 30 | `make mutants` |
+| Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
 
 ## Known issues
 
