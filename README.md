@@ -121,7 +121,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Routed layout (before the gating): router DRC violations, worst setup and hold slack over both corners | 0, +1.468 ns, +0.134 ns | not run | 0, >= 0, >= 0 | `make pnr` |
 | Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
 | Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
-| Top-level tests, both builds | 135 listed, 3 known | | | `make tests` |
+| Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
