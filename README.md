@@ -125,6 +125,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word (this tree) | 99.20%, 0.00% | 99.00%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
 
 ## Known issues
