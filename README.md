@@ -110,8 +110,8 @@ measured on the tree before the clock gates and the third-review fixes.
 |---|---|---|---|---|
 | Single 32-hit road latency | 387 cycles (4.84 us) | 645 cycles (8.06 us) | 416 / 672 cycles | `make tests` (test `latency`) |
 | Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads (before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
-| Decisions agreeing with the float model (before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
 | Worst setup slack at 80 MHz, slow corner, layout estimate | +0.068 ns | +0.022 ns | 0 ns | `make synth` |
 | Worst setup slack, netlist with wire loads by fan-out, no repair | -0.660 ns | -0.190 ns | 0 ns | `make synth` |
 | Failing endpoints in that netlist view | 192 of 54,007 | 20 of 52,055 | 0 | `make synth` |
@@ -166,7 +166,7 @@ measured on the tree before the clock gates and the third-review fixes.
 - A committed change of ORBIT counts the flushed hits in FLUSH and DROP_L and
   sets the loss flag, which the interface (4.1) says it must not do. The ingest
   unit test expects the RTL's behaviour.
-- The full upset campaign and the accuracy runs were not repeated on this tree;
+- The full upset campaign and the end-cap accuracy run were not repeated on this tree;
   CI runs 500 upsets per build. The campaign judges only decision words, and an
   upset that shows in no word of its own window is charged to a later upset.
 - A held road-table write stops new scans until the write-outs that use the
