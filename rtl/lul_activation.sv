@@ -350,27 +350,41 @@ module lul_activation
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sums_i.valid |-> !$isunknown(threshold_i));
 
-  // The announcement is held in a flop that the reset clears, because the gated clock stops
-  // in reset and an attempt begun before it would otherwise end long after it.
-  logic     announced_q;
-  lul_tag_t announced_tag_q;
+  // The digits register loads on every edge that sees an announcement, so its tag is tracked in
+  // flops of the same clock, cleared by the reset because the gated clock stops in reset. An upset
+  // of the gate latch can add one edge in the cycle of an announcement. That edge loads the same
+  // digits twice, and a single repeat of the announcement before its sums is therefore allowed.
+  logic     digits_loaded_q;
+  logic     digits_repeated_q;
+  lul_tag_t digits_tag_q;
+  logic     repeated_announcement;
+
+  assign repeated_announcement = digits_loaded_q && sums_next_i.valid && !sums_i.valid
+                                 && sums_next_i.tag == digits_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      announced_q     <= 1'b0;
-      announced_tag_q <= '0;
+      digits_loaded_q   <= 1'b0;
+      digits_repeated_q <= 1'b0;
+      digits_tag_q      <= '0;
     end else begin
-      announced_q     <= sums_next_i.valid;
-      announced_tag_q <= sums_next_i.tag;
+      digits_loaded_q   <= sums_next_i.valid;
+      digits_repeated_q <= repeated_announcement;
+      if (sums_next_i.valid) digits_tag_q <= sums_next_i.tag;
     end
   end
 
   next_announces_sums :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    announced_q |-> sums_i.valid && sums_i.tag == announced_tag_q);
+    digits_loaded_q && !repeated_announcement |-> sums_i.valid && sums_i.tag == digits_tag_q);
+
+  announcement_repeated_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repeated_announcement |-> !digits_repeated_q);
 
   sums_announced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_i.valid |-> $past(sums_next_i.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sums_i.valid |-> digits_loaded_q && sums_i.tag == digits_tag_q);
 
   head_leaves_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -159,10 +159,6 @@ measured on the tree before the clock gates and the third-review fixes.
 - The test `lap_threshold` is known. Under full traffic the closed pointer laps
   at an orbit of 2,050 crossings and not at 2,100, while the derived estimate is
   about 2,190.
-- The test `gate_latch_upset` is known on the barrel build. An upset of the
-  activation unit's gate latch gives an extra clock edge in the cycle in which
-  the MAC array announces its sums, and the assertion `next_announces_sums`
-  counts that edge as a cycle. The words stay right.
 - A committed change of ORBIT counts the flushed hits in FLUSH and DROP_L and
   sets the loss flag, which the interface (4.1) says it must not do. The ingest
   unit test expects the RTL's behaviour.
