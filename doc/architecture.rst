@@ -356,6 +356,12 @@ Digits of the committed c        the sums announcement                     ``u_c
 Cell and hidden stage            sums valid                                ``u_clock_gate_result``
 ===============================  ========================================  ==========================
 
+The product rows enter each adder tree zero-extended with their sign bit
+inverted, and the bias row carries the constant that takes the added 2^17 per
+row back. The upper columns of a tree therefore follow the sign of the bias
+alone and not that of every product, which saves switching with no change of
+the sum.
+
 The late h7 load is enabled by a single flop of the MAC array. An upset there
 affects one pass of one step, like an upset of the lane register itself, and is
 found by the compare.

@@ -47,6 +47,10 @@ module lul_mac_array
 
   typedef logic [SigWidth-1:0] gate_t;
 
+  // Product rows enter the trees zero-extended with their sign bit inverted, which adds 2^17 per
+  // row. The bias row takes the sum of these back, so only the bias sign reaches the upper columns.
+  localparam sum_t TreeCorrection = -(sum_t'(Inputs) <<< (ProductWidth - 1));
+
   localparam sum_t SigmoidEdge = sum_t'(1) <<< (SigFrac - 1);  // z of 2, hardsigmoid at 1
   localparam sum_t TanhEdge = sum_t'(1) <<< TanhFrac;
   localparam gate_t SigmoidOne = gate_t'(1) << SigFrac;
@@ -304,8 +308,11 @@ module lul_mac_array
     logic [Inputs:0][SumWidth-1:0] tree_rows;
 
     always_comb begin
-      for (int unsigned k = 0; k < Inputs; k++) tree_rows[k] = sum_t'(product_q[Gates*k+m]);
-      tree_rows[Inputs] = sum_t'(sum_bias_q[m]) <<< BiasShift;
+      for (int unsigned k = 0; k < Inputs; k++) begin
+        tree_rows[k] = SumWidth'({!product_q[Gates*k+m][ProductWidth-1],
+                                  product_q[Gates*k+m][ProductWidth-2:0]});
+      end
+      tree_rows[Inputs] = (sum_t'(sum_bias_q[m]) <<< BiasShift) + TreeCorrection;
     end
 
     lul_row_sum #(
