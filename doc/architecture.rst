@@ -381,14 +381,45 @@ results and R. Where R_A and R_B differ, R is the one that repeats a first resul
 so a permanently faulty lane in one barrel copy is outvoted on every road. A lone
 road spends 15 more cycles on a voted step.
 
-Each result buffer of a slot, with its head entry, has its own clock gate
-(``u_clock_gate_buffer``), opened by a result for that slot and buffer. Every
-entry keeps its write condition as a hold multiplexer, so an extra edge from an
-upset gate latch reloads the entry with its own value and never with the result
-of another unit or slot. The written and parameter-error flags of a slot have one
-gate (``u_clock_gate_flags``), opened by any result or road start of the slot, any
+Each result buffer of a slot has its own clock gate (``u_clock_gate_buffer``),
+opened by a result for that slot and buffer. Behind it each unit entry has a
+second gate (``g_entry[u].u_clock_gate_entry``), so a result clocks the 22 flops
+of its entry and not the whole step. The head entry sits on the buffer gate.
+Every entry keeps its write condition as a hold multiplexer, so an extra edge
+from an upset gate latch reloads the entry with its own value and never with the
+result of another unit or slot. An extra edge of the buffer gate reaches only
+entries written in that cycle, and they load the same result again at the clock
+edge. The written and parameter-error flags of a slot have one gate
+(``u_clock_gate_flags``), opened by any result or road start of the slot, any
 commit cycle, or reset. The gate enable leaves out the generation compare of the
-verdict, which lies on the path from the commit register to the slot state.
+verdict, which lies on the path from the commit register to the slot state. The
+assertion ``flags_gate_open_on_load`` checks that the gate is open whenever the
+flags load.
+
+The enables of both gates come from the result valid and tag of one copy, from
+the voted commit register and from inputs. The entry write condition and the
+written flag are formed from the same accepted result as the buffer gate enable,
+so an upset of the copy's result valid or tag can never clock an entry without
+setting its flag, or set a flag without its entry. It drops, repeats or
+misplaces a result of that copy. A dropped first-pass result leaves its buffer
+unfilled, the step is rerun and the vote takes the other first result. A
+misplaced unit is found the same way. In the barrel build a dropped third-pass result of one copy
+is covered by the third result of the other copy. A dropped third-pass result in
+the end-cap build needs a second upset in the same step, because the third pass
+only follows a mismatch, and it ends in a double fault. An upset of the gate
+latches themselves gives extra edges only, which the hold multiplexers absorb.
+
+A repeated result is the one case that is not corrected. A valid flop of a
+copy's pipeline that flips to 1 in an idle cycle sends the last bundle through
+again with its held tag. A repeat of unit 0 to 6 rewrites its entry with the
+same value. A repeat of unit 7 of the last pass, or of a head, also triggers a
+commit cycle that no step owes. The sequencer takes the unexpected verdict as
+lost state and aborts the road with its flag, and ignores it if the slot runs no
+road, where the sequencer's assertion ``verdict_for_running_slot`` fires in
+simulation. No wrong word is written. A filter that drops a result whose tag
+equals the copy's last accepted tag was considered and not built. Its stored tag
+would itself be an unvoted register, and the tag of unit 6 differs from that of
+unit 7 in one bit, so its own upset could suppress the real commit of a step.
 
 The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
 upset of its head bit alone would leave a slot waiting for a head verdict that

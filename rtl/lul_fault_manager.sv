@@ -143,14 +143,40 @@ module lul_fault_manager
           .clk_o        (buffer_clk)
       );
 
-      // no reset, the written mask guards every read for a verdict
+      // Each unit entry has a second gate behind the buffer gate, so a result clocks its own
+      // entry and not the whole step. No entry has a reset, because the written mask guards every
+      // read for a verdict.
+      for (genvar u = 0; u < Units; u++) begin : g_entry
+        logic entry_write[Copies];
+        logic entry_enable;
+        logic entry_clk;
+
+        always_comb begin
+          entry_enable = 1'b0;
+          for (int c = 0; c < Copies; c++) begin
+            entry_write[c] = write_step[c] && (result_i[c].tag.unit == UnitWidth'(u));
+            entry_enable |= entry_write[c];
+          end
+        end
+
+        lul_clock_gate u_clock_gate_entry (
+            .clk_i        (buffer_clk),
+            .enable_i     (entry_enable),
+            .test_enable_i(1'b0),
+            .clk_o        (entry_clk)
+        );
+
+        always_ff @(posedge entry_clk) begin
+          for (int c = 0; c < Copies; c++) begin
+            if (entry_write[c]) step_q[s][b][u] <= '{h: result_i[c].h, c: result_i[c].c};
+          end
+        end
+      end
+
       always_ff @(posedge buffer_clk) begin
         for (int c = 0; c < Copies; c++) begin
           if (write_head[c]) begin
             head_q[s][b] <= '{score: result_i[c].score, decision: result_i[c].decision};
-          end
-          if (write_step[c]) begin
-            step_q[s][b][result_i[c].tag.unit] <= '{h: result_i[c].h, c: result_i[c].c};
           end
         end
       end
@@ -214,6 +240,15 @@ module lul_fault_manager
         param_error_q[s] <= param_error_d[s];
       end
     end
+
+`ifndef SYNTHESIS
+    // The enable is wider than the load, so no edge is lost whatever the generation compare says.
+    /* verilator lint_off SYNCASYNCNET */
+    flags_gate_open_on_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) touched |-> flags_enable)
+    else $error("flags of slot %0d loaded behind a closed gate", s);
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end
 
   // ==========================================================================
