@@ -457,11 +457,19 @@ write port, so a write-back waits for a cycle in which the host writes no other
 word, and the next read waits with it. A host write to the same word in the read
 cycle or in the write-back cycle drops the write-back, because the host merged its
 byte into data that its own decoder had corrected. The read and write addresses,
-the pending flag are held in one ``lul_tmr_reg`` and the timer in another, so
+the pending flag are held in one ``lul_tmr_reg`` and the timer apart from them, so
 only the timer loads every cycle while the scrubber waits. The corrected word is
 held as a code word, so an upset of that register writes back a single-bit error
 that the next pass corrects, never a different valid word. SCRUB_CORRECTED
 counts at the read, also when the write-back is dropped.
+
+The timer is split into two ``lul_tmr_reg`` instances of four bits, and each loads
+only when its next value differs from the voted one. With SCRUB at 16 or below the
+upper half never moves, so only the lower 12 copy flops are clocked while the
+block waits. The write-back encoder is fed the decoded word only when it has a
+single-bit error, and zero otherwise, so it does not switch on the clean reads
+of every interval. The bank pointer and the valid flag share one ``lul_tmr_reg``,
+because they load together at a passing check.
 
 Besides the two bank gates, the store has the clock gates of the following
 table. Each gated register keeps its enable in its own block, so an extra edge

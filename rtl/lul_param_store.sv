@@ -267,19 +267,25 @@ module lul_param_store
   } scrub_state_t;
 
   // The interval timer and the read and write-back position are voted apart,
-  // so that only the timer loads every cycle while the scrubber waits.
+  // so that only the timer loads every cycle while the scrubber waits. The
+  // upper timer bits are voted apart again and load only when they change.
   localparam int unsigned PositionWidth = $bits(scrub_state_t) - 8;
+  localparam int unsigned TimerLowWidth = 4;
 
   typedef logic [PositionWidth-1:0] scrub_position_t;
+  typedef logic [TimerLowWidth-1:0] timer_low_t;
+  typedef logic [7-TimerLowWidth:0] timer_high_t;
 
   scrub_state_t    scrub_q;
   scrub_state_t    scrub_d;
-  logic [     7:0] scrub_timer;
+  timer_low_t      scrub_timer_low;
+  timer_high_t     scrub_timer_high;
   scrub_position_t scrub_position;
-  logic            timer_load;
+  logic            timer_low_load;
+  logic            timer_high_load;
   logic            position_load;
 
-  assign scrub_q = {scrub_timer, scrub_position};
+  assign scrub_q = {scrub_timer_high, scrub_timer_low, scrub_position};
 
   // own multiplexer, decoder and encoder, read every cycle
   code_t                scrub_code;
@@ -300,10 +306,12 @@ module lul_param_store
       .double_o(scrub_double)
   );
 
+  // The encoder sees the word only when it has a single-bit error, because
+  // its code is kept for a write-back alone.
   lul_secded_enc #(
       .DataWidth(DataBits)
   ) u_scrub_enc (
-      .data_i(scrub_data),
+      .data_i(scrub_single ? scrub_data : '0),
       .code_o(scrub_corrected)
   );
 
@@ -359,19 +367,32 @@ module lul_param_store
     end
   end
 
-  assign timer_load    = scrub_on | (scrub_q.timer != '0);
-  assign position_load = scrub_read | scrub_q.pending;
+  assign timer_low_load  = scrub_d.timer[TimerLowWidth-1:0] != scrub_timer_low;
+  assign timer_high_load = scrub_d.timer[7:TimerLowWidth] != scrub_timer_high;
+  assign position_load   = scrub_read | scrub_q.pending;
 
   lul_tmr_reg #(
-      .T         (logic [7:0]),
+      .T         (timer_low_t),
       .ResetValue('0)
   ) u_scrub_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (timer_load),
+      .enable_i (timer_low_load),
       .refresh_i(refresh_i),
-      .d_i      (scrub_d.timer),
-      .q_o      (scrub_timer)
+      .d_i      (scrub_d.timer[TimerLowWidth-1:0]),
+      .q_o      (scrub_timer_low)
+  );
+
+  lul_tmr_reg #(
+      .T         (timer_high_t),
+      .ResetValue('0)
+  ) u_scrub_timer_high (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (timer_high_load),
+      .refresh_i(refresh_i),
+      .d_i      (scrub_d.timer[7:TimerLowWidth]),
+      .q_o      (scrub_timer_high)
   );
 
   lul_tmr_reg #(
@@ -553,29 +574,27 @@ module lul_param_store
   // Bank pointer
   // ==========================================================================
 
-  lul_tmr_reg #(
-      .T         (logic),
-      .ResetValue(1'b0)
-  ) u_bank_active (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (check_pass),
-      .refresh_i(refresh_i),
-      .d_i      (~bank_active),
-      .q_o      (bank_active)
-  );
+  typedef struct packed {
+    logic valid;
+    logic active;
+  } bank_state_t;
+
+  bank_state_t bank_state;
 
   lul_tmr_reg #(
-      .T         (logic),
-      .ResetValue(1'b0)
-  ) u_bank_valid (
+      .T         (bank_state_t),
+      .ResetValue('0)
+  ) u_bank_state (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .enable_i (check_pass),
       .refresh_i(refresh_i),
-      .d_i      (1'b1),
-      .q_o      (bank_valid)
+      .d_i      ('{valid: 1'b1, active: ~bank_active}),
+      .q_o      (bank_state)
   );
+
+  assign bank_active = bank_state.active;
+  assign bank_valid  = bank_state.valid;
 
   // slots that started on the former active bank
   always_comb begin
