@@ -362,9 +362,19 @@ row back. The upper columns of a tree therefore follow the sign of the bias
 alone and not that of every product, which saves switching with no change of
 the sum.
 
-The late h7 load is enabled by a single flop of the MAC array. An upset there
-affects one pass of one step, like an upset of the lane register itself, and is
-found by the compare.
+The valid, tag and late-h flops of a copy's pipeline (``mul_valid_q``,
+``sum_valid_q``, ``out_valid_q``, ``late_hidden_q`` and the result valid of the
+activation unit) are single flops, and several of them open clock gates. They
+need no vote, because each belongs to one copy (barrel) or to the pass under way
+(end-cap). An upset there gives a wrong, missing or extra result of that copy or
+pass only, which the compare of the step finds like any other wrong result. The
+late h7 load is an example. If ``late_hidden_q`` flips to 1, lane register 11
+takes the copy's own newest h7 in place of the value the pass needs. If it flips
+to 0, the lane keeps the older h7 loaded at the issue. Either way one copy or
+pass is wrong for the rest of the step, the step is rerun and the vote corrects
+it. The lane registers load again at the first issue of every pass, so the upset
+cannot reach the third pass. Only a second upset in that pass ends in a double
+fault.
 
 3.3 Redundancy
 --------------

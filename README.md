@@ -168,11 +168,12 @@ measured on the tree before the clock gates and the third-review fixes.
 - A held road-table write stops new scans until the write-outs that use the
   road end, up to about 520 cycles under saturating traffic. Its effect on the
   lap margin was not checked.
-- Some gate enables of the fault manager and the MAC array's late-h lane come
-  from single unvoted flops. A dropped edge of a third-pass result buffer would
-  leave a stale result, which the vote reports as a double fault rather than
-  correcting it. This was not tested. The sequencer's record register is not
-  gated, because its gate broke timing.
+- A valid flop of one datapath copy that flips to 1 in an idle cycle repeats
+  the copy's last result. After unit 7 of a step or after a head this opens a
+  commit cycle that no step owes, and the sequencer aborts the road with its
+  flag instead of correcting it (architecture, section 3.3). No test drives
+  this case. The sequencer's record register is not gated, because its gate
+  broke timing.
 - Registers without protection are listed in the architecture (section 4).
 - The end-cap build cannot outvote a permanent fault that the rotation does not
   move (activation unit, final un-rotation multiplexer). A stuck lane product
