@@ -160,6 +160,35 @@ the likely share, and the clock net is estimated here without a tree. Gating
 the crossing-counter copies between crossings and the clock of each layer's
 control state behind a per-layer gate are the next steps.
 
+The changes of the MAC array, the fault manager and the parameter store were
+measured with ``make power-barrel`` alone, on the same windows (idle window at
+cycle 191,625, roads window at cycle 202,189). The typical-corner figures are
+compared with those of the table above in the following table.
+
+=========================  ==========  ==============  ==========  ==========
+Unit                       Road nJ,    Road nJ,        Idle uW,    Idle uW,
+                           before      after           before      after
+=========================  ==========  ==============  ==========  ==========
+``lul_mac_array``          87.5        87.5            6.9         6.9
+``lul_activation``         12.0        12.1            1.2         1.2
+``lul_param_store``        11.6        11.2            241.8       193.4
+``lul_fault_manager``      10.5        5.6             142.3       142.0
+whole block                152.9       147.5           6,490       6,388
+=========================  ==========  ==============  ==========  ==========
+
+The MAC trees add their product rows without sign extension, each result-buffer
+entry of the fault manager has a gate of its own, the scrubber timer is split
+into two voted halves of which only the lower one moves, and the write-back
+encoder is fed only on a single-bit error. The result-entry gates take 4.9 nJ
+off the fault manager. The MAC arrays did not move. A road of 32 steps of 8
+issues and a head fills nearly all of the 259 cycles of its period, so there is
+little idle work to isolate, and the trees' sign change saves no measurable
+energy. The remaining idle power of the fault
+manager is the refresh of the committed h and c every 64 cycles (80 uW), and
+the next group in the parameter store is the scrubber's code register, which is
+clocked at every read (20 uW). Note that the ingest moved by 91 uW with no change
+of its RTL, which gives the spread between two netlists of one design.
+
 4. Clock gating checks
 ======================
 
