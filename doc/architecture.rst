@@ -128,6 +128,14 @@ blocks a normal or lapped close in its own cycle. Every hit it removes, an
 uncorrectable head included, then leaves through the drain with a flush pulse
 and is counted in FLUSH alone, and LAPPED does not move.
 
+A committed change of ORBIT restarts the counter and the closed pointer in the
+same way, but its flush is neither counted nor reported as a loss. Each layer
+then drops its hits in place in the cycle of the change (input ``clear_i``), the
+hit taken in that cycle included, by moving its write pointer and head valid
+bit. Hits still draining from an earlier out-of-phase reset are kept at the
+front and leave with their flush pulses. When an out-of-phase reset falls in
+the cycle of the change, the reset is taken and every removed hit is counted.
+
 The registers of a layer are clock-gated by the enables listed in the following
 table. Every gate is a ``lul_clock_gate`` of its own, and gates of registers
 with an asynchronous reset also open while the reset is low. The voted

@@ -77,11 +77,15 @@ module lul_ingest #(
   logic      phase_d;
   logic      counter_last;
   logic      counter_zero;
+  logic      reset_flush;
   logic      flush;
 
+  // An out-of-phase reset flushes with a pulse for every hit, and an orbit
+  // change clears the buffers quietly. Both restart the counter and N.
   assign counter_last = (counter_q == orbit_last);
   assign counter_zero = bunch_reset_i || restart;
-  assign flush        = restart || (bunch_reset_i && !counter_last);
+  assign reset_flush  = bunch_reset_i && !counter_last;
+  assign flush        = restart || reset_flush;
 
   assign phase_d      = !counter_zero && !phase_q;
   assign counter_d    = (counter_zero || counter_last) ? '0 : counter_q + 1'b1;
@@ -198,7 +202,8 @@ module lul_ingest #(
         .counter_low_i(counter_low),
         .close_i      (closing),
         .lap_i        (lap),
-        .flush_i      (flush),
+        .flush_i      (reset_flush),
+        .clear_i      (restart),
         .match_o      (match[l]),
         .hit_valid_o  (hit_valid[l]),
         .hit_o        (hits[l]),

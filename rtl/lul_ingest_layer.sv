@@ -20,6 +20,7 @@ module lul_ingest_layer #(
     input  logic                    close_i,
     input  logic                    lap_i,
     input  logic                    flush_i,
+    input  logic                    clear_i,
     output logic                    match_o,
     output logic                    hit_valid_o,
     output lul_pkg::lul_event_hit_t hit_o,
@@ -191,17 +192,33 @@ module lul_ingest_layer #(
 
   assign drain_d = flush_i ? count_next : drain - 1'b1;
 
+  // A clear drops every entry that is not being drained, quietly and in
+  // place. Entries still draining from an earlier flush stay ahead of it and
+  // keep their pulses, and a hit taken in the cycle of the clear is dropped.
+  // The clear only selects the base of the write pointer and gates the
+  // push, so the push from the acceptance compares meets no multiplexer.
+  count_t kept;
+  ptr_t   kept_store;
+  logic   cleared;
+  ptr_t   write_base;
+
+  assign kept       = draining_o ? drain - 1'b1 : '0;
+  assign kept_store = (kept > count_t'(1)) ? ptr_t'(kept - 1'b1) : '0;
+  assign cleared    = clear_i && !flush_i;
+  assign write_base = cleared ? control_q.read_ptr + ptr_t'(take_store) + kept_store
+                              : control_q.write_ptr;
+
   always_comb begin
     control_d            = control_q;
-    control_d.head_valid = !empty_after || push;
+    control_d.head_valid = (cleared ? (kept != '0) : !empty_after) || (push && !cleared);
     control_d.read_ptr   = control_q.read_ptr + ptr_t'(take_store);
-    control_d.write_ptr  = control_q.write_ptr + ptr_t'(store_push);
+    control_d.write_ptr  = write_base + ptr_t'(store_push && !cleared);
     if (flush_i || draining_o) control_d.drain = drain_d;
   end
 
   // A hit that is refused reloads the same state. The valid input stands
   // for the push in the enable, which would otherwise wait for the compares.
-  assign control_load = valid_i || pop || flush_i;
+  assign control_load = valid_i || pop || flush_i || clear_i;
 
   lul_tmr_reg #(
       .T         (control_t),

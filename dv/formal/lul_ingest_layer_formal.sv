@@ -60,6 +60,7 @@ module lul_ingest_layer_formal (
       .close_i      (close_i),
       .lap_i        (lap_i),
       .flush_i      (flush_i),
+      .clear_i      (1'b0),
       .match_o      (match),
       .hit_valid_o  (hit_valid),
       .hit_o        (hit),

@@ -11,6 +11,9 @@ module lul_ingest_layer_sva #(
     input logic                    valid_i,
     input lul_pkg::lul_hit_t       hit_i,
     input logic                    close_i,
+    input logic                    flush_i,
+    input logic                    clear_i,
+    input logic [CountWidth-1:0]   kept,
     input logic                    hit_valid_o,
     input lul_pkg::lul_event_hit_t hit_o,
     input logic                    draining_o,
@@ -70,6 +73,7 @@ module lul_ingest_layer_sva #(
     end else begin
       if (pop_seen && model.size() != 0) void'(model.pop_front());
       if (push_seen) model.push_back(hit_i);
+      if (clear_i && !flush_i) while (model.size() > 32'(kept)) void'(model.pop_back());
     end
   end
 

@@ -177,15 +177,22 @@ module tb_ingest;
     int  to_event;
     int  reasons;
     bit  armed;
+    bit  cleared;
+    int  kept;
     int  dropped;
 
+    // An orbit change drops every hit that is not already being flushed
+    // without a pulse, so its cycle checks the hits kept instead.
     always @(posedge clk) begin
       if (!rst_n) begin
         armed <= 1'b0;
       end else begin
         if (armed) begin
           dropped = held_before + arrived - to_event - int'(dut.g_layer[l].u_layer.count);
-          if (dropped != reasons) begin
+          if (cleared && (int'(dut.g_layer[l].u_layer.count) != kept || dropped < reasons)) begin
+            fail($sformatf("cycle %0d: layer %0d kept %0d hits at the orbit change, expected %0d",
+                           cycle_count - 1, l, int'(dut.g_layer[l].u_layer.count), kept));
+          end else if (!cleared && dropped != reasons) begin
             fail($sformatf("cycle %0d: layer %0d dropped %0d hits with %0d reason pulses",
                            cycle_count - 1, l, dropped, reasons));
           end
@@ -196,6 +203,8 @@ module tb_ingest;
         reasons     <= int'(events.late[l]) + int'(events.order[l]) +
             int'(events.overflow[l]) + int'(events.discard[l]) + int'(events.flush[l]) +
             int'(events.ecc_error[l]);
+        cleared     <= dut.restart && !dut.reset_flush;
+        kept        <= int'(dut.g_layer[l].u_layer.kept);
         armed       <= 1'b1;
       end
     end
@@ -363,10 +372,14 @@ module tb_ingest;
     exp_loss = |{exp_events.late, exp_events.order, exp_events.overflow, exp_events.discard,
                  exp_events.flush, exp_events.ecc_error};
 
-    // flush
-    if (flush) begin
+    // flush, counted for an out-of-phase reset and quiet for an orbit change
+    if (flush && bunch_reset && (m_counter != orbit - 1)) begin
       for (int l = 0; l < Layers; l++) begin
         for (int i = 0; i < m_fifo[l].size(); i++) m_fifo[l][i].flushed = 1'b1;
+      end
+    end else if (flush) begin
+      for (int l = 0; l < Layers; l++) begin
+        while (m_fifo[l].size() != 0 && !m_fifo[l][$].flushed) void'(m_fifo[l].pop_back());
       end
     end
 
@@ -1066,10 +1079,47 @@ module tb_ingest;
       step();
     end
     steps(20);
-    expect_true(total(Flush) == 3, "entries not flushed at the orbit change");
-    expect_true(drops() == 3, "unexpected drops");
+    expect_true(total(Flush) == 0, "entries counted at the orbit change");
+    expect_true(drops() == 0, "unexpected drops");
     expect_true(seen_event(99, 1 << 4) && seen_event(0, 1 << 4), "no events at the new wrap");
     foreach (seen[i]) expect_true(seen[i].crossing < 100, "crossing beyond the new orbit");
+    end_test();
+  endtask
+
+  // An orbit change two cycles after an out-of-phase reset. The hits the
+  // reset removed are still draining and keep their count, while the hits
+  // taken after the reset and in the cycle of the change leave quietly.
+  task automatic test_orbit_change_in_flush();
+    int held;
+    begin_test("orbit length change while a reset flush drains");
+    start(3564, 7, 1, 0);
+    run_to(30, 0);
+    for (int l = 0; l < 3; l++) drive_hit(l, 30);
+    step();
+    run_to(31, 0);
+    for (int l = 0; l < 3; l++) drive_hit(l, 31);
+    step();
+    run_to(32, 0);
+    for (int l = 0; l < 3; l++) drive_hit(l, 32);
+    drive_hit(5, 32);
+    step();
+    held = m_fifo[0].size();
+    expect_true(held == 3 && m_counter != model_orbit() - 1, "setup of the reset missed");
+    bunch_reset = 1'b1;
+    step();
+    drive_hit(0, 0);
+    drive_hit(6, 0);
+    step();
+    cfg.orbit_length = 200;
+    drive_hit(1, 0);
+    drive_hit(7, 0);
+    step();
+    steps(20);
+    expect_true(tally[Flush][0] == held && tally[Flush][1] == held && tally[Flush][2] == held &&
+                tally[Flush][5] == 1, "hits of the reset not all counted");
+    expect_true(tally[Flush][6] == 0 && tally[Flush][7] == 0, "hits after the reset counted");
+    expect_true(drops() == 3 * held + 1, "unexpected drops");
+    expect_true(m_fifo[0].size() == 0 && m_fifo[6].size() == 0, "model buffers not empty");
     end_test();
   endtask
 
@@ -1157,6 +1207,7 @@ module tb_ingest;
     test_reset_at_close();
     test_reset_at_lap();
     test_orbit_change();
+    test_orbit_change_in_flush();
     test_random(37, 10, 80);
     test_random(24, 30, 60);
     test_random(64, 5, 95);
