@@ -110,15 +110,19 @@ event whenever one of its two event buffers is free, and the candidate pool neve
 holds it, because a candidate that finds the pool full is dropped.
 
 Under full traffic (every layer hit at every crossing, all 64 roads passing) an
-orbit shorter than about 2,190 crossings laps, and the default orbit of 3564
+orbit of up to about 2,056 crossings laps, and the default orbit of 3564
 crossings never does. The write-out of such an event takes 64 roads at 8 cycles,
-so a layer pops once every 512 cycles (256 crossings), and the head of a full
-8-hit FIFO is 8 x 256 = 2,048 crossings old when its crossing is due. The close
-then waits some 260 cycles (130 crossings) for the second event buffer to be
-freed, so the span peaks near 2,180 and reaches ORBIT - 8 below an orbit of about
-2,190. The top-level test ``lap_threshold`` (``make tests``) measured no lapped
-crossing at an orbit of 2,100 and four at 2,050, so the threshold lies between
-the two, below this estimate. The estimate is kept as the known miss.
+and the next scanned event is transferred in the cycle the last word leaves, so
+the builder frees an event buffer every 512 cycles and a layer pops once every
+256 crossings. The crossings between two buffered ones hold no hit and close
+without an event, one a cycle. A hit enters a full 8-hit FIFO in the cycle of a
+pop and leaves at the eighth pop after it, so the head is 8 x 256 = 2,048
+crossings old when its event is taken, and the span peaks there. It reaches
+ORBIT - 8 for an orbit of 2,056 or less. The wait for a free event buffer is the
+pop period itself and adds nothing to this age. An earlier estimate of 2,190
+counted it a second time (about 130 crossings). The top-level test
+``lap_threshold`` (``make tests``) measured no lapped crossing at an orbit of
+2,100 and four at 2,050, which brackets 2,056.
 
 A bunch reset that arrives away from the wrap would otherwise leave the closed
 pointer thousands of crossings behind the counter. The aligner then flushes its
