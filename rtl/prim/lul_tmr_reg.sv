@@ -4,14 +4,19 @@
 
 module lul_tmr_reg #(
     parameter type T = logic,
-    parameter T ResetValue = '0
+    parameter T ResetValue = '0,
+    parameter bit CopyClocks = 1'b0
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic enable_i,
-    input  logic refresh_i,
-    input  T     d_i,
-    output T     q_o
+    input  logic       clk_i,
+    // one clock per copy, read with CopyClocks only and left open otherwise
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [2:0] copy_clk_i = '0,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       rst_ni,
+    input  logic       enable_i,
+    input  logic       refresh_i,
+    input  T           d_i,
+    output T           q_o
 );
 
   localparam int unsigned Width = $bits(T);
@@ -35,14 +40,24 @@ module lul_tmr_reg #(
   // extra edge from an upset gate latch reloads that copy with its own value.
   // The gates also open during reset, because a reset held from power-up gives
   // a simulator no falling edge and the copies would then see no edge at all.
+  // With CopyClocks each gate takes the clock of its own copy, which a unit
+  // may gate ahead of it, one gate per copy.
   logic       copy_enable;
   logic [2:0] copy_clk;
 
   assign copy_enable = enable_i || refresh_i || !rst_ni;
 
   for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+    logic gate_clk;
+
+    if (CopyClocks) begin : g_own_clock
+      assign gate_clk = copy_clk_i[copy];
+    end else begin : g_free_clock
+      assign gate_clk = clk_i;
+    end
+
     lul_clock_gate u_clock_gate (
-        .clk_i        (clk_i),
+        .clk_i        (gate_clk),
         .enable_i     (copy_enable),
         .test_enable_i(1'b0),
         .clk_o        (copy_clk[copy])

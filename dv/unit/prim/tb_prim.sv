@@ -395,6 +395,46 @@ module tb_prim;
           "tmr: enable with refresh gives %h", tmr_q));
   endtask
 
+  // The same register on one clock per copy. Copy 1's clock is stopped for
+  // one load, which only that copy must miss. The copy checks are off until
+  // the refresh has repaired it.
+  logic       split_stop;
+  logic [2:0] split_clk;
+  tmr_t       split_q;
+
+  assign split_clk = {clk, clk && !split_stop, clk};
+
+  lul_tmr_reg #(
+      .T         (tmr_t),
+      .ResetValue(TmrReset),
+      .CopyClocks(1'b1)
+  ) u_tmr_split (
+      .clk_i     (clk),
+      .copy_clk_i(split_clk),
+      .rst_ni    (rst_n),
+      .enable_i  (tmr_enable),
+      .refresh_i (tmr_refresh),
+      .d_i       (tmr_d),
+      .q_o       (split_q)
+  );
+
+  task automatic test_tmr_copy_clocks();
+    tmr_t value = 12'h6e1;
+
+    $assertoff(0, u_tmr_split);
+    @(negedge clk);
+    split_stop = 1'b1;
+    tmr_step(1'b1, 1'b0, value);
+    split_stop = 1'b0;
+    check(u_tmr_split.copy_q[0] == value && u_tmr_split.copy_q[2] == value &&
+          u_tmr_split.copy_q[1] != value, "tmr copy clocks: copy 1 loaded on a stopped clock");
+    check(split_q == value, $sformatf("tmr copy clocks: vote gives %h", split_q));
+    tmr_step(1'b0, 1'b1, ~value);
+    check(u_tmr_split.copy_q[1] == value, "tmr copy clocks: refresh missed copy 1");
+    @(negedge clk);
+    $asserton(0, u_tmr_split);
+  endtask
+
   // ==========================================================================
   // Reset synchronizer
   // ==========================================================================
@@ -882,6 +922,7 @@ module tb_prim;
     fifo_data_in     = '0;
     tmr_enable       = 1'b0;
     tmr_refresh      = 1'b0;
+    split_stop       = 1'b0;
     tmr_d            = '0;
     sync_d           = '0;
     gate_enable      = 1'b0;
@@ -907,6 +948,7 @@ module tb_prim;
     test_sync();
     test_fifo();
     test_tmr();
+    test_tmr_copy_clocks();
     test_reset_sync();
     test_clock_gate();
     test_ram();
