@@ -134,16 +134,19 @@ and is counted in FLUSH alone, and LAPPED does not move.
 
 A committed change of ORBIT restarts the counter and the closed pointer in the
 same way, but its flush is neither counted nor reported as a loss. Each layer
-then drops its hits in place in the cycle of the change (input ``clear_i``), the
-hit taken in that cycle included, by moving its write pointer and head valid
-bit. Hits still draining from an earlier out-of-phase reset are kept at the
+then drops its hits in place in the cycle of the change (input ``clear_i``) by
+moving its write pointer and head valid bit. A hit that arrives in that cycle
+is judged as usual and, if it fits, dropped with the others. Hits still draining from an earlier out-of-phase reset are kept at the
 front and leave with their flush pulses. When an out-of-phase reset falls in
 the cycle of the change, the reset is taken and every removed hit is counted.
 
 The registers of a layer are clock-gated by the enables listed in the following
 table. Every gate is a ``lul_clock_gate`` of its own, and gates of registers
-with an asynchronous reset also open while the reset is low. The voted
-registers take the free clock and gate each copy inside ``lul_tmr_reg``.
+with an asynchronous reset also open while the reset is low. The gates of the
+data registers sit behind the layer gate ``u_clock_gate_layer``, and the copy
+gates of the two voted registers behind three copy gates ``u_clock_gate_copy``,
+one per copy, which ``lul_tmr_reg`` takes with ``CopyClocks`` set. No gate is
+shared by two copies of a voted register.
 
 ==================================  =====================================  ===========
 Registers                           Gate opens on                          Hold mux
@@ -155,15 +158,29 @@ stale mark                          head valid or valid input              none
 control state, head flags           load or refresh, per copy              kept
 ==================================  =====================================  ===========
 
-The newest crossing loads on the push, which waits for the close, so its gate
-opens on the valid input instead. The stale mark reloads its own next value on
-every edge and needs no hold. It is cleared in the cycle the last head leaves
-and in the cycle a hit arrives at an empty layer, so a new head never starts
-marked.
+The layer gate opens on the valid input or a valid head, and each copy gate
+also on a flush, a clear and the refresh strobe, which covers every enable of
+the gates behind them. The newest crossing loads on the push, which waits for
+the close, so its gate opens on the valid input instead. The stale mark reloads
+its own next value on every edge and needs no hold. It is cleared in the cycle
+the last head leaves and in the cycle a hit arrives at an empty layer, so a new
+head never starts marked.
 
-While the block is enabled and receives no hits, every layer gate stays closed
-apart from the refresh of the voted registers, and only the crossing counter,
-its phase, the closed pointer and the span see an edge at every crossing.
+The hit lines may carry anything while the valid input is low. The encoder of a
+layer therefore takes the hit through AND gates opened by the valid input, and
+the compares of the head and the store take N, N + 1 and the counter through
+gates opened by the head valid bit. The isolated nets carry a keep attribute, so
+that synthesis does not fold the gating into the logic behind it. The
+acceptance compares take the hit lines directly, because gating them put the
+valid input ahead of the push and that path 1.3 ns past the clock in synthesis.
+They still switch with the hit lines of an empty layer. A hit that fits in the
+cycle of a clear is not pushed, so the clear selects only the base of the write
+pointer and stays off the push path.
+
+While the block is enabled and receives no hits, an empty layer clocks only its
+layer gate and its three copy gates, and its encoder and head compares hold
+still. The crossing counter, its phase, the closed pointer and the span see an
+edge at every crossing.
 
 2.2 Road builder
 ----------------

@@ -96,7 +96,11 @@ module lul_ingest_layer #(
   logic              store_push;
   logic              store_write;
   logic              head_load;
+  logic              cleared;
+  logic              take;
 
+  assign cleared     = clear_i && !flush_i;
+  assign take        = valid_i && !cleared;
   assign head_valid  = control_q.head_valid;
   assign drain       = control_q.drain;
   assign store_count = control_q.write_ptr - control_q.read_ptr;
@@ -113,10 +117,69 @@ module lul_ingest_layer #(
   assign store_write = valid_i && head_valid;
   assign head_load   = take_store || (valid_i && empty_after);
 
+  // ==========================================================================
+  // Operand isolation
+  // ==========================================================================
+
+  // The hit lines may carry anything while valid_i is low, and the counter
+  // and N step every other cycle whether or not a hit is held. The encoder
+  // sees the hit only while valid_i is high, and the head compares see N and
+  // the counter only while a head is held. The hit compares take the hit
+  // directly, because gating them put valid_i ahead of the push path and
+  // that path past the clock. The nets are kept, because synthesis would
+  // otherwise fold the isolation into the logic behind it.
+  (* keep *) lul_pkg::lul_hit_t  hit;
+  (* keep *) lul_pkg::crossing_t head_open_n;
+  (* keep *) lul_pkg::crossing_t head_open_next;
+  (* keep *) lul_pkg::crossing_t head_counter;
+  (* keep *) logic               head_counter_low;
+
+  assign hit              = valid_i ? hit_i : '0;
+  assign head_open_n      = control_q.head_valid ? open_i : '0;
+  assign head_open_next   = control_q.head_valid ? open_next_i : '0;
+  assign head_counter     = control_q.head_valid ? counter_i : '0;
+  assign head_counter_low = control_q.head_valid && counter_low_i;
+
+  // ==========================================================================
+  // Layer clock
+  // ==========================================================================
+
+  // The gates of the entries, the head, the newest crossing and the stale
+  // mark sit behind one gate of the layer, and the copy gates of the voted
+  // registers behind one gate per copy, so an empty layer clocks four gates
+  // instead of seventeen. Each of them opens on every enable of the gates
+  // behind it. The copies never share a gate, because a missed edge there
+  // would drop a load in all three.
+  logic       layer_clk;
+  logic       copy_open;
+  logic [2:0] copy_clk;
+
+  lul_clock_gate u_clock_gate_layer (
+      .clk_i        (clk_i),
+      .enable_i     (valid_i || control_q.head_valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (layer_clk)
+  );
+
+  assign copy_open = valid_i || control_q.head_valid || flush_i || clear_i || refresh_i || !rst_ni;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
+    lul_clock_gate u_clock_gate_copy (
+        .clk_i        (clk_i),
+        .enable_i     (copy_open),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_clk[copy])
+    );
+  end
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
   lul_secded_enc #(
       .DataWidth(32)
   ) u_enc (
-      .data_i(hit_i),
+      .data_i(hit),
       .code_o(push_code)
   );
 
@@ -131,7 +194,7 @@ module lul_ingest_layer #(
     assign entry_write[k] = store_write && (control_q.write_ptr == ptr_t'(k));
 
     lul_clock_gate u_clock_gate_entry (
-        .clk_i        (clk_i),
+        .clk_i        (layer_clk),
         .enable_i     (entry_write[k]),
         .test_enable_i(1'b0),
         .clk_o        (entry_clk[k])
@@ -145,7 +208,7 @@ module lul_ingest_layer #(
   assign store_code = storage_q[control_q.read_ptr];
 
   lul_clock_gate u_clock_gate_head (
-      .clk_i        (clk_i),
+      .clk_i        (layer_clk),
       .enable_i     (head_load),
       .test_enable_i(1'b0),
       .clk_o        (head_clk)
@@ -194,25 +257,23 @@ module lul_ingest_layer #(
 
   // A clear drops every entry that is not being drained, quietly and in
   // place. Entries still draining from an earlier flush stay ahead of it and
-  // keep their pulses, and a hit taken in the cycle of the clear is dropped.
-  // The clear only selects the base of the write pointer and gates the
-  // push, so the push from the acceptance compares meets no multiplexer.
+  // keep their pulses. A hit that fits in the cycle of the clear is not
+  // pushed, so the clear only selects the base of the write pointer and the
+  // push from the acceptance compares passes no extra multiplexer.
   count_t kept;
   ptr_t   kept_store;
-  logic   cleared;
   ptr_t   write_base;
 
   assign kept       = draining_o ? drain - 1'b1 : '0;
   assign kept_store = (kept > count_t'(1)) ? ptr_t'(kept - 1'b1) : '0;
-  assign cleared    = clear_i && !flush_i;
   assign write_base = cleared ? control_q.read_ptr + ptr_t'(take_store) + kept_store
                               : control_q.write_ptr;
 
   always_comb begin
     control_d            = control_q;
-    control_d.head_valid = (cleared ? (kept != '0) : !empty_after) || (push && !cleared);
+    control_d.head_valid = (cleared ? (kept != '0) : !empty_after) || push;
     control_d.read_ptr   = control_q.read_ptr + ptr_t'(take_store);
-    control_d.write_ptr  = write_base + ptr_t'(store_push && !cleared);
+    control_d.write_ptr  = write_base + ptr_t'(store_push);
     if (flush_i || draining_o) control_d.drain = drain_d;
   end
 
@@ -222,14 +283,16 @@ module lul_ingest_layer #(
 
   lul_tmr_reg #(
       .T         (control_t),
-      .ResetValue(control_t'('0))
+      .ResetValue(control_t'('0)),
+      .CopyClocks(1'b1)
   ) u_control (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (control_load),
-      .refresh_i(refresh_i),
-      .d_i      (control_d),
-      .q_o      (control_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (control_load),
+      .refresh_i (refresh_i),
+      .d_i       (control_d),
+      .q_o       (control_q)
   );
 
   // ==========================================================================
@@ -265,10 +328,10 @@ module lul_ingest_layer #(
   logic        bypass_stay;
   logic        bypass_move;
 
-  assign hold_stay   = (head_hit.crossing == open_i);
-  assign hold_move   = (head_hit.crossing == open_next_i);
-  assign store_stay  = (store_hit.crossing == open_i);
-  assign store_move  = (store_hit.crossing == open_next_i);
+  assign hold_stay   = (head_hit.crossing == head_open_n);
+  assign hold_move   = (head_hit.crossing == head_open_next);
+  assign store_stay  = (store_hit.crossing == head_open_n);
+  assign store_move  = (store_hit.crossing == head_open_next);
   assign bypass_stay = (hit_i.crossing == open_i);
   assign bypass_move = (hit_i.crossing == open_next_i);
 
@@ -294,14 +357,16 @@ module lul_ingest_layer #(
 
   lul_tmr_reg #(
       .T         (head_flags_t),
-      .ResetValue(head_flags_t'('0))
+      .ResetValue(head_flags_t'('0)),
+      .CopyClocks(1'b1)
   ) u_head_flags (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (head_flags_load),
-      .refresh_i(refresh_i),
-      .d_i      (head_flags_d),
-      .q_o      (head_flags_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (head_flags_load),
+      .refresh_i (refresh_i),
+      .d_i       (head_flags_d),
+      .q_o       (head_flags_q)
   );
 
   assign match_q  = head_flags_q.match;
@@ -336,12 +401,12 @@ module lul_ingest_layer #(
   logic stale_q;
   logic stale_d;
 
-  assign head_low = (head_hit.crossing < open_i);
+  assign head_low = (head_hit.crossing < head_open_n);
   assign head_in_orbit = (head_hit.crossing < orbit_i);
 
   // in (N, counter], so the head waits for a later close
   assign head_ahead = head_in_orbit && not_after(
-      head_hit.crossing, head_low, counter_i, counter_low_i
+      head_hit.crossing, head_low, head_counter, head_counter_low
   );
 
   assign stale_d = head_stays && !open_move_i && !head_double && !match_q && !head_ahead;
@@ -351,7 +416,7 @@ module lul_ingest_layer #(
   logic stale_clk;
 
   lul_clock_gate u_clock_gate_stale (
-      .clk_i        (clk_i),
+      .clk_i        (layer_clk),
       .enable_i     (head_valid || valid_i || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (stale_clk)
@@ -442,12 +507,12 @@ module lul_ingest_layer #(
   assign late_close = valid_i && !fits_close;
   assign order_close = valid_i && fits_close && behind_close;
   assign overflow_close = valid_i && fits_close && !behind_close && !room_close;
-  assign push_close = valid_i && fits_close && !behind_close && room_close;
+  assign push_close = take && fits_close && !behind_close && room_close;
 
   assign late_hold = valid_i && !fits_hold;
   assign order_hold = valid_i && fits_hold && behind_hold;
   assign overflow_hold = valid_i && fits_hold && !behind_hold && !room_hold;
-  assign push_hold = valid_i && fits_hold && !behind_hold && room_hold;
+  assign push_hold = take && fits_hold && !behind_hold && room_hold;
 
   assign pop = draining_o || (close_i && close_pop);
 
@@ -460,7 +525,7 @@ module lul_ingest_layer #(
   logic newest_clk;
 
   lul_clock_gate u_clock_gate_newest (
-      .clk_i        (clk_i),
+      .clk_i        (layer_clk),
       .enable_i     (valid_i || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (newest_clk)
@@ -470,7 +535,7 @@ module lul_ingest_layer #(
     if (!rst_ni) begin
       newest_q <= '0;
     end else if (push) begin
-      newest_q <= hit_i.crossing;
+      newest_q <= hit.crossing;
     end
   end
 

@@ -64,7 +64,7 @@ module lul_ingest_layer_sva #(
     loaded_q         <= head_load;
   end
 
-  assign push_seen = valid_i && !late_o && !order_o && !overflow_o;
+  assign push_seen = valid_i && !late_o && !order_o && !overflow_o && !(clear_i && !flush_i);
   assign pop_seen  = draining_o || (close_i && (hit_valid_o || discard_o || ecc_error_o));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
