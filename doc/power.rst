@@ -108,8 +108,9 @@ capacitance is extracted.
 3. Results
 ==========
 
-The figures of ``make power`` on this tree, with the clock gates of every unit,
-are given in the following table.
+The figures of ``make power`` with the clock gates of every unit, before the
+empty ingest layers were quieted (section 3.1), are given in the following
+table.
 
 ==============================  ============  ============  ========  ============  ============
 Figure                          Barrel, typ   End-cap, typ  Limit     Barrel, slow  End-cap, slow
@@ -156,9 +157,55 @@ pointer and span (about 0.36 mW together), which count every crossing, and
 the control state of the 32 layers (0.07 mW). Nearly half of the idle power is
 switching power (2.9 of 6.5 mW), which the report does not break down by net;
 the clock net to some 740 clock-gate cells and the free-running counters are
-the likely share, and the clock net is estimated here without a tree. Gating
-the crossing-counter copies between crossings and the clock of each layer's
-control state behind a per-layer gate are the next steps.
+the likely share, and the clock net is estimated here without a tree.
+
+3.1 Idle power of the ingest layers
+-----------------------------------
+
+The testbench drives random data on the hit lines while their valid inputs are
+low, as the interface allows. Most of the idle power of the ingest and of the
+top level was drawn by these lines. The SECDED encoders and acceptance compares
+of all 32 layers switched with them, and synthesis had placed some 1,000
+buffers and inverters for their fan-out in the top level. The encoders and the
+head compares of an empty layer are now isolated, and its 17 clock gates sit
+behind four (architecture description, section on the ingest).
+
+The change was measured with ``make power-reset-barrel`` on both netlists,
+because a full ``make power`` run did not finish in the time at hand on the
+loaded machine. Its window lies before the parameter load, with no hits and the
+hit lines driven as above. On the netlist before the change it gave 6.41 mW
+against the 6.49 mW of the idle window of ``make power``, with the ingest and
+top-level shares within 3%. The figures of the following table are at the
+typical corner. The other units are the parameter store, the fault manager, the
+MAC arrays and the activation units, which were not changed.
+
+=========================  ============  ============
+Unit                       Before, uW    After, uW
+=========================  ============  ============
+``lul_ingest``             4,330.8       1,882.2
+top level                  1,173.7       163.1
+``lul_sequencer``          212.8         213.5
+``lul_i2c_target``         126.1         126.1
+``lul_road_builder``       105.1         105.9
+``lul_candidate_queue``    40.7          40.7
+``lul_regfile``            23.1          23.1
+``lul_output``             15.3          15.3
+other units                379.0         379.1
+total, typical corner      6,406.7       2,949.0
+total, slow corner         5,124.0       2,470.6
+=========================  ============  ============
+
+The idle limit of 0.4 mW is still missed by a factor of seven. The acceptance
+compares still take the hit lines of an empty layer directly, because gating
+them with the valid input put the push path 1.3 ns past the clock in synthesis.
+A netlist with them gated gave 2,239 uW in the same window (ingest 1,262 uW),
+so about 0.6 mW is left there for a gating that keeps the push path short. The
+largest remaining register groups are the voted span, closed pointer and
+crossing counter (355 uW together), which load at every crossing, the refresh
+counter and the reset synchronizer (65 uW), and the record register of the
+sequencer (56 uW), which stays without a gate. Every clock-gate cell that still
+sees the free clock draws about 1.2 uW. The energy per road was not measured
+after the change.
 
 4. Clock gating checks
 ======================
