@@ -170,42 +170,43 @@ buffers and inverters for their fan-out in the top level. The encoders and the
 head compares of an empty layer are now isolated, and its 17 clock gates sit
 behind four (architecture description, section on the ingest).
 
-The change was measured with ``make power-reset-barrel`` on both netlists,
-because a full ``make power`` run did not finish in the time at hand on the
-loaded machine. Its window lies before the parameter load, with no hits and the
-hit lines driven as above. On the netlist before the change it gave 6.41 mW
-against the 6.49 mW of the idle window of ``make power``, with the ingest and
-top-level shares within 3%. The figures of the following table are at the
-typical corner. The other units are the parameter store, the fault manager, the
-MAC arrays and the activation units, which were not changed.
+The change was measured with ``make power-barrel`` (idle window) and with
+``make power-reset-barrel``, whose window lies before the parameter load with
+the hit lines driven the same way, on the netlists before and after the change.
+The figures of the following table are at the typical corner. The other units
+are the parameter store, the fault manager, the MAC arrays and the activation
+units, which were not changed. The idle window before the change is that of
+the unit table above.
 
-=========================  ============  ============
-Unit                       Before, uW    After, uW
-=========================  ============  ============
-``lul_ingest``             4,330.8       1,882.2
-top level                  1,173.7       163.1
-``lul_sequencer``          212.8         213.5
-``lul_i2c_target``         126.1         126.1
-``lul_road_builder``       105.1         105.9
-``lul_candidate_queue``    40.7          40.7
-``lul_regfile``            23.1          23.1
-``lul_output``             15.3          15.3
-other units                379.0         379.1
-total, typical corner      6,406.7       2,949.0
-total, slow corner         5,124.0       2,470.6
-=========================  ============  ============
+=========================  ==============  ==============  ==============  ==============
+Unit                       Idle window,    Idle window,    Reset window,   Reset window,
+                           before, uW      after, uW       before, uW      after, uW
+=========================  ==============  ==============  ==============  ==============
+``lul_ingest``             4,434.1         1,948.5         4,330.8         1,882.2
+top level                  1,175.9         162.5           1,173.7         163.1
+``lul_sequencer``          219.6           220.0           212.8           213.5
+``lul_road_builder``       105.4           106.2           105.1           105.9
+``lul_i2c_target``         88.2            88.2            126.1           126.1
+``lul_candidate_queue``    40.4            40.3            40.7            40.7
+``lul_regfile``            21.9            21.9            23.1            23.1
+``lul_output``             15.4            15.4            15.3            15.3
+other units                392.2           391.9           379.0           379.1
+total, typical corner      6.49 mW         3.00 mW         6.41 mW         2.95 mW
+total, slow corner         5.23 mW         not read        5.12 mW         2.47 mW
+=========================  ==============  ==============  ==============  ==============
 
 The idle limit of 0.4 mW is still missed by a factor of seven. The acceptance
 compares still take the hit lines of an empty layer directly, because gating
 them with the valid input put the push path 1.3 ns past the clock in synthesis.
-A netlist with them gated gave 2,239 uW in the same window (ingest 1,262 uW),
+A netlist with them gated gave 2,239 uW in the reset window (ingest 1,262 uW),
 so about 0.6 mW is left there for a gating that keeps the push path short. The
 largest remaining register groups are the voted span, closed pointer and
 crossing counter (355 uW together), which load at every crossing, the refresh
 counter and the reset synchronizer (65 uW), and the record register of the
 sequencer (56 uW), which stays without a gate. Every clock-gate cell that still
-sees the free clock draws about 1.2 uW. The energy per road was not measured
-after the change.
+sees the free clock draws about 1.2 uW. The slow corner of the idle window and
+the energy per road after the change were still being computed when this
+section was written, and are not given.
 
 4. Clock gating checks
 ======================
