@@ -192,7 +192,7 @@ top level                  1,175.9         162.5           1,173.7         163.1
 ``lul_output``             15.4            15.4            15.3            15.3
 other units                392.2           391.9           379.0           379.1
 total, typical corner      6.49 mW         3.00 mW         6.41 mW         2.95 mW
-total, slow corner         5.23 mW         not read        5.12 mW         2.47 mW
+total, slow corner         5.23 mW         2.55 mW         5.12 mW         2.47 mW
 =========================  ==============  ==============  ==============  ==============
 
 The idle limit of 0.4 mW is still missed by a factor of seven. The acceptance
@@ -204,9 +204,8 @@ largest remaining register groups are the voted span, closed pointer and
 crossing counter (355 uW together), which load at every crossing, the refresh
 counter and the reset synchronizer (65 uW), and the record register of the
 sequencer (56 uW), which stays without a gate. Every clock-gate cell that still
-sees the free clock draws about 1.2 uW. The slow corner of the idle window and
-the energy per road after the change were still being computed when this
-section was written, and are not given.
+sees the free clock draws about 1.2 uW. The energy per road after the change
+was still being computed when this section was written, and is not given.
 
 4. Clock gating checks
 ======================
