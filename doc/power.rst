@@ -204,8 +204,8 @@ largest remaining register groups are the voted span, closed pointer and
 crossing counter (355 uW together), which load at every crossing, the refresh
 counter and the reset synchronizer (65 uW), and the record register of the
 sequencer (56 uW), which stays without a gate. Every clock-gate cell that still
-sees the free clock draws about 1.2 uW. The energy per road after the change
-was still being computed when this section was written, and is not given.
+sees the free clock draws about 1.2 uW. The energy per road of the barrel build
+fell from 152.9 nJ to 141.5 nJ at the typical corner in the same run.
 
 4. Clock gating checks
 ======================
