@@ -24,6 +24,7 @@ export ADDITIONAL_SLOW_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS  = $(PNR_SRAM)/lib/$(PNR_MACRO)_typ_1p20V_25C.lib
 export ADDITIONAL_FAST_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_fast_1p32V_m55C.lib
 export MACRO_PLACE_HALO     = 40 40
+export TAPCELL_TCL          = $(PNR_ROOT)/pnr/tapcell.tcl
 export PDN_TCL              = $(PNR_ROOT)/pnr/pdn.tcl
 
 # ----------------------------------------------------------------------------
