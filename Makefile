@@ -294,16 +294,21 @@ power-%: synth-%
 PNR_DIR   = $(BUILD)/pnr
 PNR_CORES ?= $(JOBS)
 
+pnr_results = $(PNR_DIR)/$(1)/results/ihp-sg13g2/lul_$(1)/base
+
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(CONFIGS))
 
 pnr-%: synth-%
 	@[ -x "$(PNR_EXE)" ] || { echo "router not found"; exit 1; }
 	@mkdir -p $(PNR_DIR)/$*
+	@rm -f $(PNR_DIR)/$*/runtime.txt $(PNR_DIR)/$*/signoff.log $(PNR_DIR)/$*/summary.txt
+	start=$$(date +%s); \
 	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
 	  PNR_BUILD=$* PNR_ROOT=$(CURDIR) PNR_NETLIST=$(CURDIR)/$(SYNTH_DIR)/$*/lul_$*.v \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; exit 1; }
-	PNR_RESULTS=$(PNR_DIR)/$*/results/ihp-sg13g2/lul_$*/base PNR_TOP=lul_$* \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; exit 1; }; \
+	echo "$$(( $$(date +%s) - start )) s of wall time for the flow" > $(PNR_DIR)/$*/runtime.txt
+	PNR_RESULTS=$(call pnr_results,$*) PNR_TOP=lul_$* \
 	  $(STA) -no_init -exit pnr/signoff.tcl > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -20 $(PNR_DIR)/$*/signoff.log; exit 1; }
 	$(PYTHON) pnr/report.py --build $* --dir $(PNR_DIR)/$* --synth $(SYNTH_DIR)/$*
