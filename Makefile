@@ -250,14 +250,15 @@ POWER_WINDOWS   := +POWER_IDLE_AFTER=60 +POWER_IDLE_DELAY=40 +POWER_IDLE_CYCLES=
                    +POWER_ROADS_FROM=90 +POWER_ROADS=10
 POWER_RESET     := +POWER_IDLE_AFTER=0 +POWER_IDLE_DELAY=1000 +POWER_IDLE_CYCLES=500
 
-# build, folder, plusargs of the windows, names of the windows
+# build, folder, plusargs of the windows, names of the windows, and for the
+# routed netlist its folder of results
 define power_run
 	@mkdir -p $(2)
 	@rm -f $(2)/*
 	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(2)/gate.f
 	$(SIM) $(SIM_GATE) -f $(2)/gate.f dv/power/lul_power_window.sv dv/power/lul_power_bind.sv \
 	  +define+LUL_GATE_LEVEL $(if $(filter endcap,$(1)),+define+LUL_ENDCAP) \
-	  $(SYNTH_DIR)/$(1)/lul_$(1).v $(POWER_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) 21 +TEST=throughput \
+	  $(call power_netlist,$(1),$(5)) $(POWER_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) 21 +TEST=throughput \
 	  $(POWER_I2C) $(3) +POWER_VCD=$(2)/windows.vcd > $(2)/gate.log 2>&1 || { tail -20 $(2)/gate.log; exit 1; }
 	index=0; for window in $(4); do \
 	  index=$$((index + 1)); \
@@ -266,15 +267,18 @@ define power_run
 	rm $(2)/windows.vcd
 	for window in $(4); do \
 	  POWER_LIBS_TYP="$(POWER_LIBS_TYP)" POWER_LIBS_SLOW="$(POWER_LIBS_SLOW)" \
-	  POWER_NETLIST=$(SYNTH_DIR)/$(1)/lul_$(1).v POWER_TOP=lul_$(1) \
-	  POWER_SDC=$(SYNTH_SDC) POWER_VCD=$(2)/$$window.vcd POWER_SCOPE=tb_top/dut \
+	  POWER_NETLIST=$(call power_netlist,$(1),$(5)) POWER_TOP=lul_$(1) \
+	  POWER_SDC=$(if $(5),$(5)/6_final.sdc,$(SYNTH_SDC)) $(if $(5),POWER_SPEF=$(5)/6_final.spef) \
+	  POWER_VCD=$(2)/$$window.vcd POWER_SCOPE=tb_top/dut \
 	  POWER_OUT=$(2)/$$window $(STA) -no_init -exit dv/power/power.tcl \
 	    > $(2)/sta_$$window.log 2>&1 & jobs="$$jobs $$!"; \
 	done; \
 	for job in $$jobs; do wait $$job || status=1; done; \
 	[ -z "$$status" ] || { tail -20 $(2)/sta_*.log; exit 1; }
-	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(4)
+	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(4) $(if $(5),--routed)
 endef
+
+power_netlist = $(if $(2),$(2)/6_final.v,$(SYNTH_DIR)/$(1)/lul_$(1).v)
 
 # both builds at once, each simulator on two threads
 .PHONY: power
@@ -286,6 +290,22 @@ power-reset-%: synth-%
 
 power-%: synth-%
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS),idle roads)
+
+# -----------------------------------------------------------------------------
+# Power of the routed netlist, outside CI
+# -----------------------------------------------------------------------------
+
+# The same run on the netlist of make pnr-BUILD, with its extracted wires and
+# its clock tree. The layout is not redone here, because it takes an hour.
+.PHONY: power-routed
+power-routed:
+	$(MAKE) -j2 $(addprefix power-routed-,$(CONFIGS))
+
+power-routed-%:
+	@for file in 6_final.v 6_final.sdc 6_final.spef; do \
+	  [ -s $(call pnr_results,$*)/$$file ] || { echo "$(call pnr_results,$*)/$$file missing, run make pnr-$* first"; exit 1; }; \
+	done
+	$(call power_run,$*,$(POWER_DIR)/routed-$*,$(POWER_WINDOWS),idle roads,$(call pnr_results,$*))
 
 # -----------------------------------------------------------------------------
 # Layout of both builds, outside CI

@@ -48,9 +48,15 @@ def read_window(log, kind):
     return float(match.group(1)) * 1e-9, int(match.group(2)), int(match.group(3) or 0)
 
 
+# cells that the layout adds to the clock nets
+CLOCK_TREE = re.compile(r"^(clkbuf|clkload|clone|delaybuf)_?\d*")
+
+
 def unit_of(name):
     """lul_ingest for u_top/u_ingest/..., top for lul_top's own cells and the wrapper's."""
     parts = name.split("/")
+    if len(parts) == 1 and CLOCK_TREE.match(name):
+        return "clock tree"
     if len(parts) < 3 or parts[1].endswith("_clock_gate"):
         return "top"
     return "lul_" + re.sub(r"^g_copy\[\d+\]\.", "", parts[1])[2:]
@@ -62,24 +68,42 @@ def group_of(name):
     return re.sub(r"\[\d+\]", "", register)
 
 
-def window_power(directory, window, corner):
+def window_power(directory, window, corner, routed):
     stem = f"{window}.{corner}"
-    units = read_json(directory / f"{stem}.units.json")
     whole = read_json(directory / f"{stem}.top.json")
     flops = read_json(directory / f"{stem}.flops.json")
-    if "u_top" not in whole:
-        fail(f"{stem}.top.json: no instance of lul_top")
     total = sum(entry["total"] for entry in whole.values())
     by_unit = collections.Counter()
-    for name, entry in units.items():
-        by_unit[unit_of(name + "/cell")] += entry["total"]
-    by_unit["top"] += total - sum(by_unit.values())
+    if routed:
+        # flat netlist: every cell is an entry of its own
+        if not any(name.startswith("u_top/") for name in whole):
+            fail(f"{stem}.top.json: no cell of lul_top")
+        for name, entry in whole.items():
+            by_unit[unit_of(name)] += entry["total"]
+    else:
+        units = read_json(directory / f"{stem}.units.json")
+        if "u_top" not in whole:
+            fail(f"{stem}.top.json: no instance of lul_top")
+        for name, entry in units.items():
+            by_unit[unit_of(name + "/cell")] += entry["total"]
+        by_unit["top"] += total - sum(by_unit.values())
     groups = collections.defaultdict(lambda: [0, 0.0])
     for name, entry in flops.items():
         group = groups[(unit_of(name), group_of(name))]
         group[0] += 1
         group[1] += entry["total"]
     return total, by_unit, groups
+
+
+def annotation(directory, window):
+    """Share of pins annotated from the dump, as the analysis reported it."""
+    path = directory / f"{window}.annotation.txt"
+    text = path.read_text() if path.is_file() else fail(f"{path}: missing")
+    counts = dict(re.findall(r"^(\w+)\s+(\d+)$", text, re.M))
+    if "vcd" not in counts:
+        fail(f"{path}: no annotation count")
+    pins = sum(int(count) for count in counts.values())
+    return f"{counts['vcd']} of {pins} pins from the dump"
 
 
 def verdict(value, target, unit, scale):
@@ -93,6 +117,8 @@ def main():
     parser.add_argument("--build", required=True, choices=("barrel", "endcap"))
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--windows", nargs="+", default=["idle", "roads"], choices=("idle", "roads"))
+    parser.add_argument("--routed", action="store_true",
+                        help="flat routed netlist with extracted wires and a clock tree")
     args = parser.parse_args()
 
     log = args.dir / "gate.log"
@@ -108,13 +134,17 @@ def main():
 
     idle, road = {}, {}
     for corner in CORNERS:
-        idle[corner] = window_power(args.dir, "idle", corner)
-        road[corner] = (window_power(args.dir, "roads", corner) if roads
+        idle[corner] = window_power(args.dir, "idle", corner, args.routed)
+        road[corner] = (window_power(args.dir, "roads", corner, args.routed) if roads
                         else (0.0, collections.Counter(), {}))
 
     target = ROAD_ENERGY_TARGET.get(args.build)
     idle_name = "idle power" if roads else "power after reset"
-    out = [f"Power of lul_{args.build}, synthesized netlist", ""]
+    netlist = "routed netlist" if args.routed else "synthesized netlist"
+    out = [f"Power of lul_{args.build}, {netlist}", ""]
+    for window in args.windows:
+        out.append(f"  activity of the {window} window: {annotation(args.dir, window)}")
+    out.append("")
     for corner in CORNERS:
         idle_total = idle[corner][0]
         energy = road[corner][0] * per_road
