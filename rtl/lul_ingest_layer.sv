@@ -598,6 +598,17 @@ module lul_ingest_layer #(
       head_hit.crossing, head_low, counter_i, counter_low_i
   )))
   else $error("lul_ingest_layer: head outside (P, counter] after a close");
+
+  // A load behind a closed layer or copy gate would be lost without a trace.
+  a_copy_gates_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (control_load || head_flags_load) |->
+      copy_open)
+  else $error("lul_ingest_layer: voted state loads behind a closed copy gate");
+
+  a_layer_gate_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (store_write || head_load || push) |->
+      (valid_i || control_q.head_valid))
+  else $error("lul_ingest_layer: entry or head loads behind a closed layer gate");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
