@@ -762,6 +762,149 @@ package lul_tb_review_tests_pkg;
   endclass
 
   // ==========================================================================
+  // orbit_change_flush
+  // ==========================================================================
+
+  // Every layer is hit at every crossing with WINDOW = 7 while the block is
+  // disabled, and ORBIT is committed in the middle of that stream, so every
+  // layer holds hits when the commit flushes the buffers. The flush counts
+  // nothing and raises no loss, so FLUSH and DROP_L keep their values, and
+  // the next word carries no loss flag.
+  class test_orbit_change_flush extends lul_review_test;
+    localparam int Window       = 7;
+    localparam int OrbitFirst   = 3100;
+    localparam int OrbitLength  = 3000;
+    localparam int DataBitRises = 35;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic read_drops(output int unsigned flush, output longint layer_sum);
+      byte unsigned data[$];
+      env.read_regs(RegDropBase, int'(RegFlush - RegDropBase) + 2, data);
+      layer_sum = 0;
+      for (int l = 0; l < Layers; l++) layer_sum += {data[2*l+1], data[2*l]};
+      flush = {data[RegFlush-RegDropBase+1], data[RegFlush-RegDropBase]};
+    endtask
+
+    function int held_hits();
+      int count = 0;
+      foreach (env.align.buffer[l]) count += env.align.buffer[l].size();
+      return count;
+    endfunction
+
+    // ORBIT_HI written while hits of every crossing arrive. The commit
+    // follows the last data bit by a fixed number of cycles, which a first
+    // write without hits measures from the committed configuration. The
+    // second write stops the hits a few cycles before its commit, so every
+    // layer holds the hits of the last crossings when they are flushed.
+    task automatic commit_in_stream(int value, int delay, output int held, output int measured);
+      lul_hit_t      hits[Layers];
+      logic [1023:0] previous = env.vif.config_view;
+      int            crossing = env.crossing_ahead(3);
+      longint        at = env.cycle_of(crossing);
+      longint        limit = (delay > 0) ? 64'h7FFF_FFFF_FFFF_FFFF : -1;
+      longint        rise = -1;
+      longint        commit = -1;
+      int            rises = 0;
+      bit            scl_before = 1'b1;
+      int            bit_cycles = int'(env.i2c.low_cycles + env.i2c.high_cycles);
+
+      same_hits(80, hits);
+      held = -1;
+      fork
+        env.write_reg(RegOrbitHi, 8'(value >> 8));
+        while (commit < 0 && (rise < 0 || env.cycle < rise + 200)) begin
+          @(posedge env.vif.clk);
+          if (env.vif.scl === 1'b1 && !scl_before) begin
+            rises++;
+            if (rises == DataBitRises - 1 && delay > 0) limit = env.cycle + bit_cycles + delay - 4;
+            if (rises == DataBitRises) rise = env.cycle;
+          end
+          scl_before = env.vif.scl === 1'b1;
+          if (env.vif.config_view !== previous) begin
+            commit = env.cycle;
+            held   = held_hits();
+          end
+          while (at <= env.cycle + 4 && at <= limit) begin
+            foreach (hits[l]) begin
+              lul_hit_t hit = hits[l];
+              hit.crossing = CrossingWidth'(crossing);
+              env.schedule_hit(l, at, hit);
+            end
+            crossing = (crossing + 1) % env.orbit;
+            at += 2;
+          end
+        end
+      join
+      measured = int'(commit - rise);
+      lul_log::check(rise >= 0 && commit >= 0, $sformatf(
+                     "testbench: ORBIT_HI rose at cycle %0d and committed at cycle %0d", rise,
+                     commit));
+      if (delay > 0)
+        lul_log::check(measured == delay, $sformatf(
+                       "testbench: ORBIT committed %0d cycles after the last data bit, not %0d",
+                       measured, delay));
+
+      // the counter restarts as after a reset
+      env.orbit = value;
+      env.align.set_orbit(value);
+      env.synced = 1'b0;
+    endtask
+
+    task automatic body();
+      int unsigned   flush_before;
+      int unsigned   flush_after;
+      longint        layers_before;
+      longint        layers_after;
+      int            held;
+      int            delay;
+      int            measured;
+      int            first;
+      lul_decision_t w;
+
+      start_up(Window);
+      one_road();
+      env.set_enable(1'b0);
+
+      // the delay of the commit, from a write without hits
+      env.write_reg(RegOrbitLo, 8'(OrbitFirst));
+      commit_in_stream(OrbitFirst, 0, held, delay);
+      lul_log::note($sformatf("ORBIT commits %0d cycles after SCL rises for its last bit", delay));
+      env.sync_counter();
+      read_drops(flush_before, layers_before);
+
+      env.write_reg(RegOrbitLo, 8'(OrbitLength));
+      commit_in_stream(OrbitLength, delay, held, measured);
+      lul_log::note($sformatf("ORBIT %0d committed with %0d hits held in the buffers",
+                              OrbitLength, held));
+      lul_log::check(held >= Layers, $sformatf(
+                     "testbench: %0d hits held at the commit, expected a full crossing or more",
+                     held));
+      env.wait_cycles(100);
+      read_drops(flush_after, layers_after);
+      lul_log::check(flush_after == flush_before, $sformatf(
+                     "FLUSH went from %0d to %0d on a committed ORBIT", flush_before, flush_after));
+      lul_log::check(layers_after == layers_before, $sformatf(
+                     "DROP_L add up to %0d after a committed ORBIT, %0d before", layers_after,
+                     layers_before));
+
+      env.sync_counter();
+      env.set_enable(1'b1);
+      first = env.sb.words.size();
+      one_road(road_b);
+      if (env.sb.words.size() > first) begin
+        w = env.sb.words[first];
+        lul_log::check(!w.flags.loss, $sformatf(
+                       "loss flag in the first word after a committed ORBIT: %s", word_text(w)));
+      end
+      one_road();
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -806,6 +949,10 @@ package lul_tb_review_tests_pkg;
         end
         "tmr_gate_upset": begin
           test_tmr_gate_upset test = new(env);
+          return test;
+        end
+        "orbit_change_flush": begin
+          test_orbit_change_flush test = new(env);
           return test;
         end
         default: return null;
