@@ -10,6 +10,19 @@ package lul_tb_review_tests_pkg;
   import lul_tb_fault_tests_pkg::*;
 
   // ==========================================================================
+  // Hooks of single-flop gate enables
+  // ==========================================================================
+
+  // Served at the end of tb_faults, apart from the targets of lul_tb_pkg
+  typedef enum int {
+    FtResultGate = 100,  // index: result buffer, its gate loses one edge
+    FtFlagsGate,         // index: result buffer watched, the slot's flag gate loses one edge
+    FtLateHidden         // copy: datapath, bit 0 drops a late h7 load, bit 1 adds one
+  } lul_gate_target_e;
+
+  localparam int FmGateWatch = 100;
+
+  // ==========================================================================
   // Base of the review tests
   // ==========================================================================
 
@@ -905,6 +918,165 @@ package lul_tb_review_tests_pkg;
   endclass
 
   // ==========================================================================
+  // single_flop_gates
+  // ==========================================================================
+
+  // One edge of a result-buffer gate or of a slot's flag gate is lost, or one
+  // late h7 load of a MAC array is lost or added, during a road. The outcome
+  // of each case follows from the fault rules of the interface. A stale
+  // first-pass entry differs from the other first result and is outvoted. A
+  // stale third-pass entry in the barrel build leaves the other third result,
+  // which repeats the good first one, so the step is voted. In the end-cap
+  // build the stale R equals neither first result, so the road is aborted as
+  // a double fault. A lost flag edge may end correct, voted or aborted with
+  // its flag. A late h7 load reaches one pass of one step and is voted or
+  // masked. No case may give a wrong word without a flag.
+  class test_single_flop_gates extends lul_review_test;
+    int reached[string];
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic arm_gate(int ch, lul_gate_target_e target, int index, int unit, int delay,
+                            int copy = 0, int mode = 0);
+      env.vif.fault_target[ch]  = int'(target);
+      env.vif.fault_mode[ch]    = FmGateWatch;
+      env.vif.fault_copy[ch]    = copy;
+      env.vif.fault_index[ch]   = index;
+      env.vif.fault_bit[ch]     = mode;
+      env.vif.fault_bit2[ch]    = -1;
+      env.vif.fault_unit[ch]    = unit;
+      env.vif.fault_delay[ch]   = delay;
+      start_count[ch]           = env.vif.fault_count[ch];
+      env.vif.fault_request[ch] = 1'b1;
+    endtask
+
+    // outcome: 0 voted or masked, 1 voted, 2 aborted as a double fault, 3 any
+    // flagged outcome
+    task automatic gate_road(string label, string group, lul_gate_target_e target, int index,
+                             int unit, int delay, int copy, int mode, bit third, int outcome);
+      int unsigned   prior[bit [15:0]];
+      int unsigned   later [bit [15:0]];
+      int unsigned   mismatch;
+      int unsigned   first;
+      int unsigned   second;
+      int unsigned   double_faults;
+      int            words = env.sb.words.size();
+      lul_decision_t w;
+
+      read_faults(prior);
+      if (third) arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, 3);
+      arm_gate(1, target, index, unit, delay, copy, mode);
+      one_road();
+      if (third) disarm(0);
+      disarm(1);
+      read_faults(later);
+
+      if (applied(1) != 1 || (third && applied(0) != 1)) begin
+        lul_log::error($sformatf("%s: upsets applied: gate %0d, first pass %0d", label,
+                                 applied(1), third ? applied(0) : -1));
+        return;
+      end
+      if (env.sb.words.size() != words + 1) return;
+      w        = last_word();
+      mismatch = delta(prior, later, RegMismatch);
+      first    = delta(prior, later, RegCorrectedFirst);
+      second   = delta(prior, later, RegCorrectedSecond);
+      double_faults = delta(prior, later, RegDoubleFault);
+      lul_log::note($sformatf(
+                    "%s: MISMATCH +%0d, CORRECTED_FIRST +%0d, CORRECTED_SECOND +%0d, DOUBLE_FAULT +%0d, %s",
+                    label, mismatch, first, second, double_faults, word_text(w)));
+      if (!reached.exists(group)) reached[group] = 0;
+      reached[group] += int'(mismatch > 0);
+
+      lul_log::check(first + second + double_faults == mismatch, $sformatf(
+                     "%s: %0d votes and %0d double faults for %0d mismatches", label,
+                     first + second, double_faults, mismatch));
+      lul_log::check(w.flags.uncorrectable == (double_faults > 0), $sformatf(
+                     "%s: uncorrectable %0b after %0d double faults", label,
+                     w.flags.uncorrectable, double_faults));
+      case (outcome)
+        0: begin
+          lul_log::check(double_faults == 0 && w.flags.corrected == (mismatch > 0), $sformatf(
+                         "%s: expected a vote or no mismatch", label));
+          if (target == FtResultGate && mismatch > 0)
+            lul_log::check((index == 0 ? first : second) == mismatch, $sformatf(
+                           "%s: the stale result of buffer %0d not outvoted", label, index));
+        end
+        1: begin
+          lul_log::check(mismatch == 1 && double_faults == 0 && w.flags.corrected, $sformatf(
+                         "%s: expected one mismatch, voted", label));
+        end
+        2: begin
+          lul_log::check(mismatch == 1 && double_faults == 1 && w.flags.uncorrectable &&
+                         w.score == 0 && !w.decision, $sformatf(
+                         "%s: expected one mismatch aborted as a double fault", label));
+        end
+        default: ;
+      endcase
+    endtask
+
+    task automatic body();
+      int third_buffers = (env.copies == 2) ? 2 : 1;
+      start_up();
+      env.allow_faults(1'b1, 1'b1, 1'b0);
+      env.expect_count("MISMATCH", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_FIRST", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_SECOND", 0, 16'hFFFF);
+      env.expect_count("DOUBLE_FAULT", 0, 16'hFFFF);
+
+      // first-pass buffers: the edge after unit 1, after unit 7, and later
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        string group = $sformatf("first-pass buffer %0d", buffer);
+        gate_road({group, ", after unit 1"}, group, FtResultGate, buffer, 1, 0, 0, 0, 1'b0, 0);
+        gate_road({group, ", after unit 7"}, group, FtResultGate, buffer, 7, 0, 0, 0, 1'b0, 0);
+        gate_road({group, ", 40 cycles on"}, group, FtResultGate, buffer, 3, 40, 0, 0, 1'b0, 0);
+      end
+
+      // third-pass buffers, after a first-pass upset of unit 3
+      for (int buffer = 2; buffer < 2 + third_buffers; buffer++) begin
+        string group = $sformatf("third-pass buffer %0d", buffer);
+        int    outcome = (env.copies == 2) ? 1 : 2;
+        gate_road({group, ", after unit 0"}, group, FtResultGate, buffer, 0, 0, 0, 0, 1'b1,
+                  outcome);
+        gate_road({group, ", after unit 2"}, group, FtResultGate, buffer, 2, 0, 0, 0, 1'b1,
+                  outcome);
+      end
+
+      // flag gate at a first result, around the commit and in a third pass
+      gate_road("flags, first pass", "flags", FtFlagsGate, 0, 1, 0, 0, 0, 1'b0, 3);
+      for (int delay = 0; delay < 4; delay++)
+        gate_road($sformatf("flags, %0d cycles after unit 7 of the second result", delay),
+                  "flags", FtFlagsGate, 1, 7, delay, 0, 0, 1'b0, 3);
+      gate_road("flags, third pass", "flags", FtFlagsGate, 2, 0, 0, 0, 0, 1'b1, 3);
+
+      // late h7 load of each datapath
+      for (int copy = 0; copy < env.copies; copy++) begin
+        string group = $sformatf("late h7 of copy %0d", copy);
+        gate_road({group, ", first load dropped"}, group, FtLateHidden, 0, 0, 0, copy, 0, 1'b0, 0);
+        gate_road({group, ", sixth load dropped"}, group, FtLateHidden, 0, 0, 5, copy, 0, 1'b0, 0);
+        gate_road({group, ", load added 2 cycles on"}, group, FtLateHidden, 0, 0, 2, copy, 1,
+                  1'b0, 0);
+        gate_road({group, ", load added 5 cycles on"}, group, FtLateHidden, 0, 0, 5, copy, 1,
+                  1'b0, 0);
+      end
+
+      foreach (reached[group])
+        lul_log::note($sformatf("%s: %0d roads with a mismatch", group, reached[group]));
+      for (int buffer = 0; buffer < 2 + third_buffers; buffer++) begin
+        string group = $sformatf("%s-pass buffer %0d", buffer < 2 ? "first" : "third", buffer);
+        lul_log::check(reached.exists(group) && reached[group] > 0, $sformatf(
+                       "%s: no lost edge reached a compare", group));
+      end
+
+      env.allow_faults(1'b0, 1'b0, 1'b0);
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -953,6 +1125,10 @@ package lul_tb_review_tests_pkg;
         end
         "orbit_change_flush": begin
           test_orbit_change_flush test = new(env);
+          return test;
+        end
+        "single_flop_gates": begin
+          test_single_flop_gates test = new(env);
           return test;
         end
         default: return null;

@@ -581,4 +581,214 @@ module tb_faults
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Gate enables and loads of single flops
+  // --------------------------------------------------------------------------
+
+  // A result-buffer or flag gate is forced closed from a falling edge to just
+  // after the next rising edge, so it loses exactly that edge. The channel
+  // waits for unit fault_unit of result buffer fault_index to change in
+  // either slot, then for fault_delay falling edges, and then drops the next
+  // edge that the gate of that slot would pass. Only a dropped edge counts
+  // as applied.
+
+  localparam int GateResult = lul_tb_review_tests_pkg::FtResultGate;
+  localparam int GateFlags  = lul_tb_review_tests_pkg::FtFlagsGate;
+  localparam int LateHidden = lul_tb_review_tests_pkg::FtLateHidden;
+  localparam int GateWatch  = lul_tb_review_tests_pkg::FmGateWatch;
+
+  bit      gate_armed   [4];
+  int      gate_slot    [4];
+  int      gate_wait    [4];
+  vector_t gate_last    [4][2];
+  bit      gate_held    [4];
+  int      late_seen    [4];
+
+  function automatic vector_t result_unit(int slot, int buffer, int unit);
+    vector_t entry = peek(FtResult, slot, buffer);
+    return vector_t'(entry[22*unit+:22]);
+  endfunction
+
+  // Entries never written since power-up hold unknown bits in a four-state
+  // simulator, where the chip holds some value. A lost edge can leave such
+  // an entry in a compare, so unknown bits are set to zero when a gate
+  // channel arms.
+`ifdef LUL_ENDCAP
+  localparam int ResultBuffers = 3;
+`else
+  localparam int ResultBuffers = 4;
+`endif
+
+  function automatic void settle_results();
+    for (int s = 0; s < 2; s++)
+      for (int b = 0; b < ResultBuffers; b++) begin
+        vector_t step = peek(FtResult, s, b);
+        vector_t head = peek(FtHeadResult, s, b);
+        for (int i = 0; i < 1024; i++) begin
+          if ($isunknown(step[i])) step[i] = 1'b0;
+          if ($isunknown(head[i])) head[i] = 1'b0;
+        end
+        poke(FtResult, s, b, step);
+        poke(FtHeadResult, s, b, head);
+      end
+  endfunction
+
+  function automatic bit gate_wanted(int kind, int slot, int buffer);
+    if (kind == GateFlags)
+      return slot == 0 ? `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_i :
+          `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_i;
+    case ({slot[0], buffer[1:0]})
+      3'b000: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[0].u_clock_gate_buffer.enable_i;
+      3'b001: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[1].u_clock_gate_buffer.enable_i;
+      3'b010: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[2].u_clock_gate_buffer.enable_i;
+      3'b100: return `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[0].u_clock_gate_buffer.enable_i;
+      3'b101: return `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[1].u_clock_gate_buffer.enable_i;
+      3'b110: return `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[2].u_clock_gate_buffer.enable_i;
+`ifndef LUL_ENDCAP
+      3'b011: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[3].u_clock_gate_buffer.enable_i;
+      3'b111: return `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[3].u_clock_gate_buffer.enable_i;
+`endif
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // generate indices must be constants, so every gate is named
+  task automatic hold_gate(int kind, int slot, int buffer, bit hold);
+    if (kind == GateFlags) begin
+      if (hold && slot == 0) force `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_q = 1'b0;
+      if (hold && slot == 1) force `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_q = 1'b0;
+      if (!hold && slot == 0) release `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_q;
+      if (!hold && slot == 1) release `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_q;
+      return;
+    end
+    case ({hold, slot[0], buffer[1:0]})
+      4'b1000: force `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[0].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1001: force `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[1].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1010: force `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[2].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1100: force `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[0].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1101: force `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[1].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1110: force `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[2].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b0000: release `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[0].u_clock_gate_buffer.enable_q;
+      4'b0001: release `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[1].u_clock_gate_buffer.enable_q;
+      4'b0010: release `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[2].u_clock_gate_buffer.enable_q;
+      4'b0100: release `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[0].u_clock_gate_buffer.enable_q;
+      4'b0101: release `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[1].u_clock_gate_buffer.enable_q;
+      4'b0110: release `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[2].u_clock_gate_buffer.enable_q;
+`ifndef LUL_ENDCAP
+      4'b1011: force `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[3].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b1111: force `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[3].u_clock_gate_buffer.enable_q = 1'b0;
+      4'b0011: release `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[3].u_clock_gate_buffer.enable_q;
+      4'b0111: release `LUL_DUT.u_fault_manager.g_buffer_slot[1].g_buffer[3].u_clock_gate_buffer.enable_q;
+`endif
+      default: ;
+    endcase
+  endtask
+
+  function automatic bit late_hidden(int copy);
+`ifdef LUL_ENDCAP
+    return `LUL_MAC0.late_hidden_q;
+`else
+    return copy == 0 ? `LUL_MAC0.late_hidden_q : `LUL_MAC1.late_hidden_q;
+`endif
+  endfunction
+
+  function automatic void flip_late_hidden(int copy);
+`ifdef LUL_ENDCAP
+    `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
+`else
+    if (copy == 0) `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
+    else `LUL_MAC1.late_hidden_q = !`LUL_MAC1.late_hidden_q;
+`endif
+  endfunction
+
+  // Late h7 load of datapath fault_copy. With fault_bit 0 the load seen for
+  // the (fault_delay + 1)th time is dropped. With fault_bit 1 a load is added
+  // fault_delay falling edges after the first one seen.
+  function automatic void serve_late_hidden(int ch);
+    int copy = vif.fault_copy[ch];
+    bit now = late_hidden(copy);
+    if (gate_wait[ch] == -2) return;
+    if (vif.fault_bit[ch] == 0) begin
+      if (!now) return;
+      if (late_seen[ch]++ < vif.fault_delay[ch]) return;
+    end else begin
+      if (late_seen[ch] == 0) begin
+        if (now) late_seen[ch] = 1;
+        gate_wait[ch] = vif.fault_delay[ch];
+        return;
+      end
+      if (gate_wait[ch] > 0) begin
+        gate_wait[ch]--;
+        return;
+      end
+      if (now) return;
+    end
+    flip_late_hidden(copy);
+    gate_wait[ch] = -2;
+    $display("NOTE    [hook cycle %0d] late h7 load of copy %0d %s", cycle, copy,
+             vif.fault_bit[ch] == 0 ? "dropped" : "added");
+    vif.fault_count[ch]++;
+  endfunction
+
+  always @(negedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) begin
+      automatic int kind = vif.fault_target[ch];
+      automatic int buffer = vif.fault_index[ch];
+      if (vif.fault_request[ch] !== 1'b1 || vif.fault_mode[ch] != GateWatch ||
+          !(kind inside {GateResult, GateFlags, LateHidden})) begin
+        gate_armed[ch] = 1'b0;
+        continue;
+      end
+      if (!gate_armed[ch]) begin
+        gate_armed[ch] = 1'b1;
+        gate_slot[ch]  = -1;
+        gate_wait[ch]  = -1;
+        late_seen[ch]  = 0;
+        if (kind != LateHidden) settle_results();
+        for (int s = 0; s < 2; s++) gate_last[ch][s] = result_unit(s, buffer, vif.fault_unit[ch]);
+        continue;
+      end
+      if (kind == LateHidden) begin
+        serve_late_hidden(ch);
+        continue;
+      end
+      if (gate_wait[ch] == -2) continue;
+
+      // the watched entry changes, then the delay runs out
+      if (gate_slot[ch] < 0) begin
+        for (int s = 0; s < 2; s++) begin
+          automatic vector_t now = result_unit(s, buffer, vif.fault_unit[ch]);
+          if (gate_slot[ch] < 0 && now !== gate_last[ch][s]) begin
+            gate_slot[ch] = s;
+            gate_wait[ch] = vif.fault_delay[ch];
+          end
+          gate_last[ch][s] = now;
+        end
+        if (gate_slot[ch] < 0) continue;
+      end
+      if (gate_wait[ch] > 0) begin
+        gate_wait[ch]--;
+        continue;
+      end
+
+      // the first edge the gate would pass from here is lost
+      if (gate_wanted(kind, gate_slot[ch], buffer) !== 1'b1) continue;
+      hold_gate(kind, gate_slot[ch], buffer, 1'b1);
+      gate_held[ch] = 1'b1;
+      gate_wait[ch] = -2;
+      $display("NOTE    [hook cycle %0d] %s gate of slot %0d buffer %0d held closed for one edge",
+               cycle, kind == GateFlags ? "flags" : "result", gate_slot[ch], buffer);
+      vif.fault_count[ch]++;
+    end
+  end
+
+  always @(posedge vif.clk) begin
+    #1;
+    for (int ch = 0; ch < 4; ch++) begin
+      if (!gate_held[ch]) continue;
+      hold_gate(vif.fault_target[ch], gate_slot[ch], vif.fault_index[ch], 1'b0);
+      gate_held[ch] = 1'b0;
+    end
+  end
+
 endmodule
