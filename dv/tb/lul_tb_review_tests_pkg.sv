@@ -1077,6 +1077,226 @@ package lul_tb_review_tests_pkg;
   endclass
 
   // ==========================================================================
+  // road_write_under_traffic
+  // ==========================================================================
+
+  // Roads 0 to 7 pass every event, road 7 last, and events of 32 hits come
+  // at the throughput target of the build, so the engine is saturated. Road
+  // 7 is rewritten between a window that holds all 32 layers of an event and
+  // one that holds 20 of them, with the commit placed from 40 cycles before
+  // the close of an event to 112 cycles after it, across its scan and
+  // write-out. Every commit must be acknowledged. An event that closes
+  // before the commit takes the old entry, one that closes after it the new
+  // one, and no hit, candidate or crossing may be lost at this rate. Then
+  // the same writes run under full traffic at the default orbit, where only
+  // the counters are read.
+  class test_road_write_traffic extends lul_review_test;
+    localparam int Road       = FaultRoad;
+    localparam int Passes     = 8;
+    localparam int Events     = 30;
+    localparam int CommitRise = 62;
+
+    longint        closes[$];
+    longint        offset;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // straw 102 lies in both windows of road 7, straw 99 in the wide one
+    function void event_hits(output lul_hit_t hits[Layers]);
+      foreach (hits[l]) hits[l] = random_hit(l < 20 ? 102 : 99);
+    endfunction
+
+    // Events at a fixed period, all scheduled now
+    task automatic traffic(int period);
+      lul_hit_t hits[Layers];
+      longint   first = env.cycle_of(env.crossing_ahead(8));
+      closes.delete();
+      for (int i = 0; i < Events; i++) begin
+        longint at = first + 2 * longint'(period) * i;
+        event_hits(hits);
+        void'(env.schedule_event_at(env.crossing_at(at), AllLayers, hits, at));
+        closes.push_back(at + 2 * env.window);
+      end
+    endtask
+
+    // ROAD_7 written in one transfer. SCL rises for the last bit of the
+    // enable byte in cycle rise, and the entry commits within 48 cycles of
+    // it, before the acknowledge is driven. Events that close from 4 cycles
+    // after that rise to 50 after it may take either entry.
+    task automatic timed_write(int base, int half_width, output longint rise);
+      lul_model road_table = env.table_copy();
+      lul_view  next;
+      bit       acks[$];
+      int       rises = 0;
+      bit       scl_before = 1'b1;
+      bit       switched = 1'b0;
+
+      road_table.set_road(Road, base, 0, half_width, 1'b1);
+      next = new(road_table, env.view.enable);
+      rise = -1;
+      fork
+        env.write_regs(RegRoadBase + 16'(4 * Road), '{8'(base), 8'h00, 8'(half_width), 8'h01},
+                       acks);
+        while (!switched) begin
+          @(posedge env.vif.clk);
+          if (env.vif.scl === 1'b1 && !scl_before) begin
+            rises++;
+            if (rises == CommitRise) rise = env.cycle;
+          end
+          scl_before = env.vif.scl === 1'b1;
+          if (rise >= 0 && env.cycle == rise + 4) begin
+            env.view_prev       = env.view;
+            env.view            = next;
+            env.ambiguous_until = rise + 50;
+            switched            = 1'b1;
+          end
+        end
+      join
+      foreach (acks[i])
+        lul_log::check(acks[i], $sformatf("ROAD_%0d byte %0d refused under traffic", Road, i));
+    endtask
+
+    task automatic saturated_phase();
+      int     period;
+      int     distance[$] = '{-40, -16, 0, 8, 16, 24, 32, 48, 64, 80, 96, 112};
+      int     wide = 1;
+      longint start;
+      longint rise;
+
+      // one write to learn where the commit falls in a transfer
+      start = env.cycle + 1;
+      timed_write(100, 2, rise);
+      offset = rise - start;
+      lul_log::note($sformatf("the last data bit of a road write rises %0d cycles after its start",
+                              offset));
+
+      // the throughput target, in crossings per event of Passes roads
+      period = int'($ceil(real'(Passes) * ClockHz / real'(throughput_target) / 2.0));
+      lul_log::note($sformatf("one event of %0d roads every %0d crossings, %0.0f roads/s", Passes,
+                              period, real'(Passes) * ClockHz / 2.0 / real'(period)));
+      traffic(period);
+
+      foreach (distance[k]) begin
+        int index = 0;
+        while (index < closes.size() && closes[index] + distance[k] - 6 - offset < env.cycle + 4)
+          index++;
+        if (index == closes.size()) begin
+          lul_log::error($sformatf("testbench: no event left for a commit %0d cycles after a close",
+                                   distance[k]));
+          break;
+        end
+        start = closes[index] + distance[k] - 6 - offset;
+        env.wait_until(start - 1);
+        wide = !wide;
+        timed_write(wide ? 100 : 102, wide ? 2 : 1, rise);
+        lul_log::check(rise == start + offset, $sformatf(
+                       "testbench: last data bit rose at cycle %0d, predicted %0d", rise,
+                       start + offset));
+        lul_log::note($sformatf(
+                      "commit about %0d cycles after the close at cycle %0d, entry taken at cycle %0d",
+                      rise + 6 - closes[index], closes[index], env.vif.road_entry_change));
+      end
+      env.drain();
+    endtask
+
+    // roads from first on, like roads 0 to 6, in one transfer
+    task automatic write_roads(int first, int count);
+      lul_model     road_table = env.table_copy();
+      byte unsigned data[$];
+      bit           acks[$];
+      for (int r = first; r < first + count; r++) begin
+        road_table.set_road(r, 100, 0, 2, 1'b1);
+        data.push_back(8'd100);
+        data.push_back(8'h00);
+        data.push_back(8'h02);
+        data.push_back(8'h01);
+      end
+      env.write_regs(RegRoadBase + 16'(4 * first), data, acks);
+      foreach (acks[i]) lul_log::check(acks[i], $sformatf("road byte %0d refused", i));
+      env.view = new(road_table, env.view.enable);
+    endtask
+
+    // all 64 roads pass, every layer is hit at every crossing
+    task automatic full_phase();
+      lul_hit_t    hits   [Layers];
+      int unsigned c      [bit [15:0]];
+      byte unsigned data  [$];
+      int          writes = 0;
+      int          wide   = 0;
+      bit          done   = 1'b0;
+      longint      drop_sum;
+      longint      layer_sum = 0;
+
+      env.set_enable(1'b0);
+      write_roads(Road + 1, Roads - Road - 1);
+      env.write_reg(RegControl, 8'(1 << CtrlClear));
+      env.align.clear_counts();
+      env.set_enable(1'b1);
+      env.sb.expect_words = 1'b0;
+
+      same_hits(100, hits);
+      fork
+        begin
+          full_traffic(env.crossing_ahead(4), 2 * env.orbit, hits);
+          while (env.stimulus_pending()) env.wait_cycles(16);
+          done = 1'b1;
+        end
+        while (!done) begin
+          bit acks[$];
+          wide = !wide;
+          env.write_regs(RegRoadBase + 16'(4 * Road), '{8'd100, 8'h00, 8'(wide ? 2 : 1), 8'h01},
+                         acks);
+          writes++;
+          foreach (acks[i])
+            lul_log::check(acks[i], $sformatf("ROAD_%0d byte %0d refused under full traffic",
+                                              Road, i));
+        end
+      join
+      env.wait_cycles(6000);
+
+      env.read_regs(RegRoadBase + 16'(4 * Road), 4, data);
+      lul_log::check(data[0] == 8'd100 && data[2] == 8'(wide ? 2 : 1) && data[3] == 8'h01,
+                     $sformatf("ROAD_%0d reads %02x %02x %02x %02x after the last write", Road,
+                               data[0], data[1], data[2], data[3]));
+      env.read_regs(RegDropBase, 16'h0170 - RegDropBase, data);
+      for (int i = 0; i + 1 < data.size(); i += 2) c[RegDropBase+16'(i)] = {data[i+1], data[i]};
+      drop_sum = longint'(c[RegLate]) + c[RegOrder] + c[RegOverflow] + c[RegDiscard] + c[RegFlush]
+          + c[RegFifoEcc];
+      for (int l = 0; l < Layers; l++) layer_sum += c[RegDropBase+16'(2*l)];
+      lul_log::note($sformatf(
+                    "full traffic, %0d road writes: LAPPED %0d, OVERFLOW %0d, DISCARD %0d, CANDIDATES %0d, CAND_OVERFLOW %0d",
+                    writes, c[RegLapped], c[RegOverflow], c[RegDiscard], c[RegCandidates],
+                    c[RegCandOverflow]));
+      lul_log::check(c[RegLate] == 0 && c[RegOrder] == 0, $sformatf(
+                     "full traffic: LATE %0d, ORDER %0d", c[RegLate], c[RegOrder]));
+      if (c[RegOverflow] != 16'hFFFF)
+        lul_log::check(layer_sum == drop_sum, $sformatf(
+                       "full traffic: DROP_L add up to %0d, the reasons to %0d", layer_sum,
+                       drop_sum));
+      env.set_enable(1'b0);
+      env.wait_cycles(2000);
+    endtask
+
+    task automatic body();
+      lul_counters_t c;
+      bring_up(8, 0, 1);
+      for (int r = 0; r < Road; r++) env.write_road(r, 100, 0, 2, 1'b1);
+      env.write_road(Road, 102, 0, 1, 1'b1);
+      env.set_enable(1'b1);
+
+      saturated_phase();
+      env.final_checks(c);
+      lul_log::check(c.lapped == 0 && c.cand_overflow == 0 && c.overflow == 0, $sformatf(
+                     "at the throughput target: LAPPED %0d, CAND_OVERFLOW %0d, OVERFLOW %0d",
+                     c.lapped, c.cand_overflow, c.overflow));
+      full_phase();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -1129,6 +1349,10 @@ package lul_tb_review_tests_pkg;
         end
         "single_flop_gates": begin
           test_single_flop_gates test = new(env);
+          return test;
+        end
+        "road_write_under_traffic": begin
+          test_road_write_traffic test = new(env);
           return test;
         end
         default: return null;
