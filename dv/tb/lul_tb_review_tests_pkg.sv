@@ -1415,6 +1415,95 @@ package lul_tb_review_tests_pkg;
   endclass
 
   // ==========================================================================
+  // bunch_reset_mid_traffic
+  // ==========================================================================
+
+  // Bunch resets, out of phase and in phase by turns, each alone in random
+  // traffic while the hits of a road wait under WINDOW = 4 and earlier
+  // roads run in the engine. In the first cycle after each reset every layer
+  // of another road presents a hit of crossing 0, and SDA falls for the
+  // START of a read of FLUSH. Words, counters and loss flags are checked
+  // against the model.
+  class test_bunch_reset_traffic extends lul_review_test;
+    localparam int Rounds = 6;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // the rest of a read of FLUSH whose START fell in the first cycle
+    task automatic read_flush(output int unsigned value);
+      bit       ack;
+      bit [7:0] low;
+      bit [7:0] high;
+      env.i2c.lock.get();
+      env.i2c.idle = 1'b0;
+      env.i2c.finish_start();
+      env.i2c.write_byte({env.i2c.address, 1'b0}, ack);
+      lul_log::check(ack, "START in the first cycle after a bunch reset not taken");
+      env.i2c.write_byte(RegFlush[15:8], ack);
+      env.i2c.write_byte(RegFlush[7:0], ack);
+      env.i2c.start();
+      env.i2c.write_byte({env.i2c.address, 1'b1}, ack);
+      env.i2c.read_byte(1'b1, low);
+      env.i2c.read_byte(1'b0, high);
+      env.i2c.stop();
+      env.i2c.lock.put();
+      value = {high, low};
+    endtask
+
+    task automatic reset_round(int round, lul_track_gen tracks);
+      bit          [31:0] valid;
+      lul_hit_t           hits   [Layers];
+      int                 road = round % 6;
+      int                 crossing;
+      longint             at;
+      int unsigned        flush;
+      bit                 in_phase = round % 2;
+
+      // traffic in flight, its hits closed
+      track_traffic(tracks, 4, 6, 12, 10);
+      while (env.stimulus_pending()) env.wait_cycles(1);
+
+      // a road buffered and the reset a crossing later
+      if (in_phase) begin
+        crossing = (env.orbit - 2) % env.orbit;
+        at = env.cycle_of(env.orbit - 1, 1, 12);
+      end else begin
+        crossing = env.crossing_ahead(6);
+        at = env.cycle_of(crossing) + 3;
+      end
+      road_hits(road, AllLayers, valid, hits);
+      void'(env.schedule_event_at(crossing, valid, hits, at - 3));
+      env.schedule_bunch_reset(at);
+
+      // the first cycle after it, on both ports
+      road_hits((road + 3) % 6, AllLayers, valid, hits);
+      void'(env.schedule_event_at(0, valid, hits, at + 1));
+      env.reset_end_cycle   = at;
+      env.first_cycle_start = 1'b1;
+      env.wait_until(at + 2);
+      lul_log::check(!env.first_cycle_start, "testbench: START not driven after the bunch reset");
+      read_flush(flush);
+      lul_log::check(flush == env.sat(env.align.flush_total), $sformatf(
+                     "round %0d (%s): FLUSH reads %0d, expected %0d", round,
+                     in_phase ? "in phase" : "out of phase", flush, env.align.flush_total));
+      lul_log::note($sformatf("round %0d: bunch reset %s at cycle %0d, FLUSH %0d", round,
+                              in_phase ? "in phase" : "out of phase", at, flush));
+    endtask
+
+    task automatic body();
+      lul_track_gen tracks = new($urandom());
+      bring_up(8, 0, 4);
+      random_roads(6);
+      env.set_enable(1'b1);
+      for (int round = 0; round < Rounds; round++) reset_round(round, tracks);
+      track_traffic(tracks, 20, 6, 12, 10);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -1475,6 +1564,10 @@ package lul_tb_review_tests_pkg;
         end
         "head_double_upset": begin
           test_head_double_upset test = new(env);
+          return test;
+        end
+        "bunch_reset_mid_traffic": begin
+          test_bunch_reset_traffic test = new(env);
           return test;
         end
         default: return null;
