@@ -1083,13 +1083,13 @@ package lul_tb_review_tests_pkg;
   // Roads 0 to 7 pass every event, road 7 last, and events of 32 hits come
   // at the throughput target of the build, so the engine is saturated. Road
   // 7 is rewritten between a window that holds all 32 layers of an event and
-  // one that holds 20 of them, with the commit placed from 40 cycles before
-  // the close of an event to 112 cycles after it, across its scan and
-  // write-out. Every commit must be acknowledged. An event that closes
-  // before the commit takes the old entry, one that closes after it the new
-  // one, and no hit, candidate or crossing may be lost at this rate. Then
-  // the same writes run under full traffic at the default orbit, where only
-  // the counters are read.
+  // one that holds 20 of them. SCL rises for the last bit of each write
+  // from 80 cycles before the close of an event to 100 cycles after it, so
+  // the commit meets the scan and the write-out of that event. Every commit
+  // must be acknowledged. An event that closes before the commit takes the
+  // old entry, one that closes after it the new one, and no hit, candidate
+  // or crossing may be lost at this rate. Then the same writes run under
+  // full traffic at the default orbit, where only the counters are read.
   class test_road_write_traffic extends lul_review_test;
     localparam int Road       = FaultRoad;
     localparam int Passes     = 8;
@@ -1160,7 +1160,7 @@ package lul_tb_review_tests_pkg;
 
     task automatic saturated_phase();
       int     period;
-      int     distance[$] = '{-40, -16, 0, 8, 16, 24, 32, 48, 64, 80, 96, 112};
+      int     lead[$] = '{-80, -60, -40, -16, 0, 8, 16, 24, 32, 40, 56, 72, 100};
       int     wide = 1;
       longint start;
       longint rise;
@@ -1178,16 +1178,15 @@ package lul_tb_review_tests_pkg;
                               period, real'(Passes) * ClockHz / 2.0 / real'(period)));
       traffic(period);
 
-      foreach (distance[k]) begin
+      foreach (lead[k]) begin
         int index = 0;
-        while (index < closes.size() && closes[index] + distance[k] - 6 - offset < env.cycle + 4)
-          index++;
+        while (index < closes.size() && closes[index] + lead[k] - offset < env.cycle + 4) index++;
         if (index == closes.size()) begin
-          lul_log::error($sformatf("testbench: no event left for a commit %0d cycles after a close",
-                                   distance[k]));
+          lul_log::error($sformatf("testbench: no event left for a write %0d cycles after a close",
+                                   lead[k]));
           break;
         end
-        start = closes[index] + distance[k] - 6 - offset;
+        start = closes[index] + lead[k] - offset;
         env.wait_until(start - 1);
         wide = !wide;
         timed_write(wide ? 100 : 102, wide ? 2 : 1, rise);
@@ -1195,8 +1194,8 @@ package lul_tb_review_tests_pkg;
                        "testbench: last data bit rose at cycle %0d, predicted %0d", rise,
                        start + offset));
         lul_log::note($sformatf(
-                      "commit about %0d cycles after the close at cycle %0d, entry taken at cycle %0d",
-                      rise + 6 - closes[index], closes[index], env.vif.road_entry_change));
+                      "last data bit %0d cycles after the close at cycle %0d, entry taken at cycle %0d",
+                      rise - closes[index], closes[index], env.vif.road_entry_change));
       end
       env.drain();
     endtask
