@@ -612,7 +612,9 @@ module tb_faults
   // Entries never written since power-up hold unknown bits in a four-state
   // simulator, where the chip holds some value. A lost edge can leave such
   // an entry in a compare, so unknown bits are set to zero when a gate
-  // channel arms.
+  // channel arms. Entries without unknown bits are left alone, because a
+  // deposit into a register that a gated clock loads is not ordered alike
+  // by both simulators.
 `ifdef LUL_ENDCAP
   localparam int ResultBuffers = 3;
 `else
@@ -624,12 +626,14 @@ module tb_faults
       for (int b = 0; b < ResultBuffers; b++) begin
         vector_t step = peek(FtResult, s, b);
         vector_t head = peek(FtHeadResult, s, b);
-        for (int i = 0; i < 1024; i++) begin
-          if ($isunknown(step[i])) step[i] = 1'b0;
-          if ($isunknown(head[i])) head[i] = 1'b0;
+        if ($isunknown(step)) begin
+          for (int i = 0; i < 1024; i++) if ($isunknown(step[i])) step[i] = 1'b0;
+          poke(FtResult, s, b, step);
         end
-        poke(FtResult, s, b, step);
-        poke(FtHeadResult, s, b, head);
+        if ($isunknown(head)) begin
+          for (int i = 0; i < 1024; i++) if ($isunknown(head[i])) head[i] = 1'b0;
+          poke(FtHeadResult, s, b, head);
+        end
       end
   endfunction
 
