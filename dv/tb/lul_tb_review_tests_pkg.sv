@@ -10,6 +10,19 @@ package lul_tb_review_tests_pkg;
   import lul_tb_fault_tests_pkg::*;
 
   // ==========================================================================
+  // Hooks of single-flop gate enables
+  // ==========================================================================
+
+  // Served at the end of tb_faults, apart from the targets of lul_tb_pkg
+  typedef enum int {
+    FtResultGate = 100,  // index: result buffer, its gate loses one edge
+    FtFlagsGate,         // index: result buffer watched, the slot's flag gate loses one edge
+    FtLateHidden         // copy: datapath, bit 0 drops a late h7 load, bit 1 adds one
+  } lul_gate_target_e;
+
+  localparam int FmGateWatch = 100;
+
+  // ==========================================================================
   // Base of the review tests
   // ==========================================================================
 
@@ -762,6 +775,734 @@ package lul_tb_review_tests_pkg;
   endclass
 
   // ==========================================================================
+  // orbit_change_flush
+  // ==========================================================================
+
+  // Every layer is hit at every crossing with WINDOW = 7 while the block is
+  // disabled, and ORBIT is committed in the middle of that stream, so every
+  // layer holds hits when the commit flushes the buffers. The flush counts
+  // nothing and raises no loss, so FLUSH and DROP_L keep their values, and
+  // the next word carries no loss flag.
+  class test_orbit_change_flush extends lul_review_test;
+    localparam int Window       = 7;
+    localparam int OrbitFirst   = 3100;
+    localparam int OrbitLength  = 3000;
+    localparam int DataBitRises = 35;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic read_drops(output int unsigned flush, output longint layer_sum);
+      byte unsigned data[$];
+      env.read_regs(RegDropBase, int'(RegFlush - RegDropBase) + 2, data);
+      layer_sum = 0;
+      for (int l = 0; l < Layers; l++) layer_sum += {data[2*l+1], data[2*l]};
+      flush = {data[RegFlush-RegDropBase+1], data[RegFlush-RegDropBase]};
+    endtask
+
+    function int held_hits();
+      int count = 0;
+      foreach (env.align.buffer[l]) count += env.align.buffer[l].size();
+      return count;
+    endfunction
+
+    // ORBIT_HI written while hits of every crossing arrive. The commit
+    // follows the last data bit by a fixed number of cycles, which a first
+    // write without hits measures from the committed configuration. The
+    // second write stops the hits a few cycles before its commit, so every
+    // layer holds the hits of the last crossings when they are flushed.
+    task automatic commit_in_stream(int value, int delay, output int held, output int measured);
+      lul_hit_t      hits[Layers];
+      logic [1023:0] previous = env.vif.config_view;
+      int            crossing = env.crossing_ahead(3);
+      longint        at = env.cycle_of(crossing);
+      longint        limit = (delay > 0) ? 64'h7FFF_FFFF_FFFF_FFFF : -1;
+      longint        rise = -1;
+      longint        commit = -1;
+      int            rises = 0;
+      bit            scl_before = 1'b1;
+      int            bit_cycles = int'(env.i2c.low_cycles + env.i2c.high_cycles);
+
+      same_hits(80, hits);
+      held = -1;
+      fork
+        env.write_reg(RegOrbitHi, 8'(value >> 8));
+        while (commit < 0 && (rise < 0 || env.cycle < rise + 200)) begin
+          @(posedge env.vif.clk);
+          if (env.vif.scl === 1'b1 && !scl_before) begin
+            rises++;
+            if (rises == DataBitRises - 1 && delay > 0) limit = env.cycle + bit_cycles + delay - 4;
+            if (rises == DataBitRises) rise = env.cycle;
+          end
+          scl_before = env.vif.scl === 1'b1;
+          if (env.vif.config_view !== previous) begin
+            commit = env.cycle;
+            held   = held_hits();
+          end
+          while (at <= env.cycle + 4 && at <= limit) begin
+            foreach (hits[l]) begin
+              lul_hit_t hit = hits[l];
+              hit.crossing = CrossingWidth'(crossing);
+              env.schedule_hit(l, at, hit);
+            end
+            crossing = (crossing + 1) % env.orbit;
+            at += 2;
+          end
+        end
+      join
+      measured = int'(commit - rise);
+      lul_log::check(rise >= 0 && commit >= 0, $sformatf(
+                     "testbench: ORBIT_HI rose at cycle %0d and committed at cycle %0d", rise,
+                     commit));
+      if (delay > 0)
+        lul_log::check(measured == delay, $sformatf(
+                       "testbench: ORBIT committed %0d cycles after the last data bit, not %0d",
+                       measured, delay));
+
+      // the counter restarts as after a reset
+      env.orbit = value;
+      env.align.set_orbit(value);
+      env.synced = 1'b0;
+    endtask
+
+    task automatic body();
+      int unsigned   flush_before;
+      int unsigned   flush_after;
+      longint        layers_before;
+      longint        layers_after;
+      int            held;
+      int            delay;
+      int            measured;
+      int            first;
+      lul_decision_t w;
+
+      start_up(Window);
+      one_road();
+      env.set_enable(1'b0);
+
+      // the delay of the commit, from a write without hits
+      env.write_reg(RegOrbitLo, 8'(OrbitFirst));
+      commit_in_stream(OrbitFirst, 0, held, delay);
+      lul_log::note($sformatf("ORBIT commits %0d cycles after SCL rises for its last bit", delay));
+      env.sync_counter();
+      read_drops(flush_before, layers_before);
+
+      env.write_reg(RegOrbitLo, 8'(OrbitLength));
+      commit_in_stream(OrbitLength, delay, held, measured);
+      lul_log::note($sformatf("ORBIT %0d committed with %0d hits held in the buffers",
+                              OrbitLength, held));
+      lul_log::check(held >= Layers, $sformatf(
+                     "testbench: %0d hits held at the commit, expected a full crossing or more",
+                     held));
+      env.wait_cycles(100);
+      read_drops(flush_after, layers_after);
+      lul_log::check(flush_after == flush_before, $sformatf(
+                     "FLUSH went from %0d to %0d on a committed ORBIT", flush_before, flush_after));
+      lul_log::check(layers_after == layers_before, $sformatf(
+                     "DROP_L add up to %0d after a committed ORBIT, %0d before", layers_after,
+                     layers_before));
+
+      env.sync_counter();
+      env.set_enable(1'b1);
+      first = env.sb.words.size();
+      one_road(road_b);
+      if (env.sb.words.size() > first) begin
+        w = env.sb.words[first];
+        lul_log::check(!w.flags.loss, $sformatf(
+                       "loss flag in the first word after a committed ORBIT: %s", word_text(w)));
+      end
+      one_road();
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // single_flop_gates
+  // ==========================================================================
+
+  // One edge of a result-buffer gate or of a slot's flag gate is lost, or one
+  // late h7 load of a MAC array is lost or added, during a road. The outcome
+  // of each case follows from the fault rules of the interface. A stale
+  // first-pass entry differs from the other first result and is outvoted. A
+  // stale third-pass entry in the barrel build leaves the other third result,
+  // which repeats the good first one, so the step is voted. In the end-cap
+  // build the stale R equals neither first result, so the road is aborted as
+  // a double fault. A lost flag edge may end correct, voted or aborted with
+  // its flag. A late h7 load reaches one pass of one step and is voted or
+  // masked. No case may give a wrong word without a flag.
+  class test_single_flop_gates extends lul_review_test;
+    int reached[string];
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic arm_gate(int ch, lul_gate_target_e target, int index, int unit, int delay,
+                            int copy = 0, int mode = 0);
+      env.vif.fault_target[ch]  = int'(target);
+      env.vif.fault_mode[ch]    = FmGateWatch;
+      env.vif.fault_copy[ch]    = copy;
+      env.vif.fault_index[ch]   = index;
+      env.vif.fault_bit[ch]     = mode;
+      env.vif.fault_bit2[ch]    = -1;
+      env.vif.fault_unit[ch]    = unit;
+      env.vif.fault_delay[ch]   = delay;
+      start_count[ch]           = env.vif.fault_count[ch];
+      env.vif.fault_request[ch] = 1'b1;
+    endtask
+
+    // outcome: 0 voted or masked, 1 voted, 2 aborted as a double fault, 3 any
+    // flagged outcome
+    task automatic gate_road(string label, string group, lul_gate_target_e target, int index,
+                             int unit, int delay, int copy, int mode, bit third, int outcome);
+      int unsigned   prior[bit [15:0]];
+      int unsigned   later [bit [15:0]];
+      int unsigned   mismatch;
+      int unsigned   first;
+      int unsigned   second;
+      int unsigned   double_faults;
+      int            words = env.sb.words.size();
+      lul_decision_t w;
+
+      read_faults(prior);
+      if (third) arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, 3);
+      arm_gate(1, target, index, unit, delay, copy, mode);
+      one_road();
+      if (third) disarm(0);
+      disarm(1);
+      read_faults(later);
+
+      if (applied(1) != 1 || (third && applied(0) != 1)) begin
+        lul_log::error($sformatf("%s: upsets applied: gate %0d, first pass %0d", label,
+                                 applied(1), third ? applied(0) : -1));
+        return;
+      end
+      if (env.sb.words.size() != words + 1) return;
+      w        = last_word();
+      mismatch = delta(prior, later, RegMismatch);
+      first    = delta(prior, later, RegCorrectedFirst);
+      second   = delta(prior, later, RegCorrectedSecond);
+      double_faults = delta(prior, later, RegDoubleFault);
+      lul_log::note($sformatf(
+                    "%s: MISMATCH +%0d, CORRECTED_FIRST +%0d, CORRECTED_SECOND +%0d, DOUBLE_FAULT +%0d, %s",
+                    label, mismatch, first, second, double_faults, word_text(w)));
+      if (!reached.exists(group)) reached[group] = 0;
+      reached[group] += int'(mismatch > 0);
+
+      lul_log::check(first + second + double_faults == mismatch, $sformatf(
+                     "%s: %0d votes and %0d double faults for %0d mismatches", label,
+                     first + second, double_faults, mismatch));
+      lul_log::check(w.flags.uncorrectable == (double_faults > 0), $sformatf(
+                     "%s: uncorrectable %0b after %0d double faults", label,
+                     w.flags.uncorrectable, double_faults));
+      case (outcome)
+        0: begin
+          lul_log::check(double_faults == 0 && w.flags.corrected == (mismatch > 0), $sformatf(
+                         "%s: expected a vote or no mismatch", label));
+          if (target == FtResultGate && mismatch > 0)
+            lul_log::check((index == 0 ? first : second) == mismatch, $sformatf(
+                           "%s: the stale result of buffer %0d not outvoted", label, index));
+        end
+        1: begin
+          lul_log::check(mismatch == 1 && double_faults == 0 && w.flags.corrected, $sformatf(
+                         "%s: expected one mismatch, voted", label));
+        end
+        2: begin
+          lul_log::check(mismatch == 1 && double_faults == 1 && w.flags.uncorrectable &&
+                         w.score == 0 && !w.decision, $sformatf(
+                         "%s: expected one mismatch aborted as a double fault", label));
+        end
+        default: ;
+      endcase
+    endtask
+
+    task automatic body();
+      int third_buffers = (env.copies == 2) ? 2 : 1;
+      start_up();
+      env.allow_faults(1'b1, 1'b1, 1'b0);
+      env.expect_count("MISMATCH", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_FIRST", 0, 16'hFFFF);
+      env.expect_count("CORRECTED_SECOND", 0, 16'hFFFF);
+      env.expect_count("DOUBLE_FAULT", 0, 16'hFFFF);
+
+      // first-pass buffers: the edge after unit 1, after unit 7, and later
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        string group = $sformatf("first-pass buffer %0d", buffer);
+        gate_road({group, ", after unit 1"}, group, FtResultGate, buffer, 1, 0, 0, 0, 1'b0, 0);
+        gate_road({group, ", after unit 7"}, group, FtResultGate, buffer, 7, 0, 0, 0, 1'b0, 0);
+        gate_road({group, ", 40 cycles on"}, group, FtResultGate, buffer, 3, 40, 0, 0, 1'b0, 0);
+      end
+
+      // third-pass buffers, after a first-pass upset of unit 3
+      for (int buffer = 2; buffer < 2 + third_buffers; buffer++) begin
+        string group = $sformatf("third-pass buffer %0d", buffer);
+        int    outcome = (env.copies == 2) ? 1 : 2;
+        gate_road({group, ", after unit 0"}, group, FtResultGate, buffer, 0, 0, 0, 0, 1'b1,
+                  outcome);
+        gate_road({group, ", after unit 2"}, group, FtResultGate, buffer, 2, 0, 0, 0, 1'b1,
+                  outcome);
+      end
+
+      // flag gate at a first result, around the commit and in a third pass
+      gate_road("flags, first pass", "flags", FtFlagsGate, 0, 1, 0, 0, 0, 1'b0, 3);
+      for (int delay = 0; delay < 4; delay++)
+        gate_road($sformatf("flags, %0d cycles after unit 7 of the second result", delay),
+                  "flags", FtFlagsGate, 1, 7, delay, 0, 0, 1'b0, 3);
+      gate_road("flags, third pass", "flags", FtFlagsGate, 2, 0, 0, 0, 0, 1'b1, 3);
+
+      // late h7 load of each datapath
+      for (int copy = 0; copy < env.copies; copy++) begin
+        string group = $sformatf("late h7 of copy %0d", copy);
+        gate_road({group, ", first load dropped"}, group, FtLateHidden, 0, 0, 0, copy, 0, 1'b0, 0);
+        gate_road({group, ", sixth load dropped"}, group, FtLateHidden, 0, 0, 5, copy, 0, 1'b0, 0);
+        gate_road({group, ", load added 2 cycles on"}, group, FtLateHidden, 0, 0, 2, copy, 1,
+                  1'b0, 0);
+        gate_road({group, ", load added 5 cycles on"}, group, FtLateHidden, 0, 0, 5, copy, 1,
+                  1'b0, 0);
+      end
+
+      foreach (reached[group])
+        lul_log::note($sformatf("%s: %0d roads with a mismatch", group, reached[group]));
+      for (int buffer = 0; buffer < 2 + third_buffers; buffer++) begin
+        string group = $sformatf("%s-pass buffer %0d", buffer < 2 ? "first" : "third", buffer);
+        lul_log::check(reached.exists(group) && reached[group] > 0, $sformatf(
+                       "%s: no lost edge reached a compare", group));
+      end
+
+      env.allow_faults(1'b0, 1'b0, 1'b0);
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // road_write_under_traffic
+  // ==========================================================================
+
+  // Roads 0 to 7 pass every event, road 7 last, and events of 32 hits come
+  // at the throughput target of the build, so the engine is saturated. Road
+  // 7 is rewritten between a window that holds all 32 layers of an event and
+  // one that holds 20 of them. SCL rises for the last bit of each write
+  // from 80 cycles before the close of an event to 100 cycles after it, so
+  // the commit meets the scan and the write-out of that event. Every commit
+  // must be acknowledged. An event that closes before the commit takes the
+  // old entry, one that closes after it the new one, and no hit, candidate
+  // or crossing may be lost at this rate. Then the same writes run under
+  // full traffic at the default orbit, where only the counters are read.
+  class test_road_write_traffic extends lul_review_test;
+    localparam int Road       = FaultRoad;
+    localparam int Passes     = 8;
+    localparam int Events     = 30;
+    localparam int CommitRise = 62;
+
+    longint        closes[$];
+    longint        offset;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // straw 102 lies in both windows of road 7, straw 99 in the wide one
+    function void event_hits(output lul_hit_t hits[Layers]);
+      foreach (hits[l]) hits[l] = random_hit(l < 20 ? 102 : 99);
+    endfunction
+
+    // Events at a fixed period, all scheduled now
+    task automatic traffic(int period);
+      lul_hit_t hits[Layers];
+      longint   first = env.cycle_of(env.crossing_ahead(8));
+      closes.delete();
+      for (int i = 0; i < Events; i++) begin
+        longint at = first + 2 * longint'(period) * i;
+        event_hits(hits);
+        void'(env.schedule_event_at(env.crossing_at(at), AllLayers, hits, at));
+        closes.push_back(at + 2 * env.window);
+      end
+    endtask
+
+    // ROAD_7 written in one transfer. SCL rises for the last bit of the
+    // enable byte in cycle rise, and the entry commits within 48 cycles of
+    // it, before the acknowledge is driven. Events that close from 4 cycles
+    // after that rise to 50 after it may take either entry.
+    task automatic timed_write(int base, int half_width, output longint rise);
+      lul_model road_table = env.table_copy();
+      lul_view  next;
+      bit       acks[$];
+      int       rises = 0;
+      bit       scl_before = 1'b1;
+      bit       switched = 1'b0;
+
+      road_table.set_road(Road, base, 0, half_width, 1'b1);
+      next = new(road_table, env.view.enable);
+      rise = -1;
+      fork
+        env.write_regs(RegRoadBase + 16'(4 * Road), '{8'(base), 8'h00, 8'(half_width), 8'h01},
+                       acks);
+        while (!switched) begin
+          @(posedge env.vif.clk);
+          if (env.vif.scl === 1'b1 && !scl_before) begin
+            rises++;
+            if (rises == CommitRise) rise = env.cycle;
+          end
+          scl_before = env.vif.scl === 1'b1;
+          if (rise >= 0 && env.cycle == rise + 4) begin
+            env.view_prev       = env.view;
+            env.view            = next;
+            env.ambiguous_until = rise + 50;
+            switched            = 1'b1;
+          end
+        end
+      join
+      foreach (acks[i])
+        lul_log::check(acks[i], $sformatf("ROAD_%0d byte %0d refused under traffic", Road, i));
+    endtask
+
+    task automatic saturated_phase();
+      int     period;
+      int     lead[$] = '{-80, -60, -40, -16, 0, 8, 16, 24, 32, 40, 56, 72, 100};
+      int     wide = 1;
+      longint start;
+      longint rise;
+
+      // one write to learn where the commit falls in a transfer
+      start = env.cycle + 1;
+      timed_write(100, 2, rise);
+      offset = rise - start;
+      lul_log::note($sformatf("the last data bit of a road write rises %0d cycles after its start",
+                              offset));
+
+      // the throughput target, in crossings per event of Passes roads
+      period = int'($ceil(real'(Passes) * ClockHz / real'(throughput_target) / 2.0));
+      lul_log::note($sformatf("one event of %0d roads every %0d crossings, %0.0f roads/s", Passes,
+                              period, real'(Passes) * ClockHz / 2.0 / real'(period)));
+      traffic(period);
+
+      foreach (lead[k]) begin
+        int index = 0;
+        while (index < closes.size() && closes[index] + lead[k] - offset < env.cycle + 4) index++;
+        if (index == closes.size()) begin
+          lul_log::error($sformatf("testbench: no event left for a write %0d cycles after a close",
+                                   lead[k]));
+          break;
+        end
+        start = closes[index] + lead[k] - offset;
+        env.wait_until(start - 1);
+        wide = !wide;
+        timed_write(wide ? 100 : 102, wide ? 2 : 1, rise);
+        lul_log::check(rise == start + offset, $sformatf(
+                       "testbench: last data bit rose at cycle %0d, predicted %0d", rise,
+                       start + offset));
+        lul_log::note($sformatf(
+                      "last data bit %0d cycles after the close at cycle %0d, entry taken at cycle %0d",
+                      rise - closes[index], closes[index], env.vif.road_entry_change));
+      end
+      env.drain();
+    endtask
+
+    // roads from first on, like roads 0 to 6, in one transfer
+    task automatic write_roads(int first, int count);
+      lul_model     road_table = env.table_copy();
+      byte unsigned data[$];
+      bit           acks[$];
+      for (int r = first; r < first + count; r++) begin
+        road_table.set_road(r, 100, 0, 2, 1'b1);
+        data.push_back(8'd100);
+        data.push_back(8'h00);
+        data.push_back(8'h02);
+        data.push_back(8'h01);
+      end
+      env.write_regs(RegRoadBase + 16'(4 * first), data, acks);
+      foreach (acks[i]) lul_log::check(acks[i], $sformatf("road byte %0d refused", i));
+      env.view = new(road_table, env.view.enable);
+    endtask
+
+    // all 64 roads pass, every layer is hit at every crossing
+    task automatic full_phase();
+      lul_hit_t    hits   [Layers];
+      int unsigned c      [bit [15:0]];
+      byte unsigned data  [$];
+      int          writes = 0;
+      int          wide   = 0;
+      bit          done   = 1'b0;
+      longint      drop_sum;
+      longint      layer_sum = 0;
+
+      env.set_enable(1'b0);
+      write_roads(Road + 1, Roads - Road - 1);
+      env.write_reg(RegControl, 8'(1 << CtrlClear));
+      env.align.clear_counts();
+      env.set_enable(1'b1);
+      env.sb.expect_words = 1'b0;
+
+      same_hits(100, hits);
+      fork
+        begin
+          full_traffic(env.crossing_ahead(4), 2 * env.orbit, hits);
+          while (env.stimulus_pending()) env.wait_cycles(16);
+          done = 1'b1;
+        end
+        while (!done) begin
+          bit acks[$];
+          wide = !wide;
+          env.write_regs(RegRoadBase + 16'(4 * Road), '{8'd100, 8'h00, 8'(wide ? 2 : 1), 8'h01},
+                         acks);
+          writes++;
+          foreach (acks[i])
+            lul_log::check(acks[i], $sformatf("ROAD_%0d byte %0d refused under full traffic",
+                                              Road, i));
+        end
+      join
+      env.wait_cycles(6000);
+
+      env.read_regs(RegRoadBase + 16'(4 * Road), 4, data);
+      lul_log::check(data[0] == 8'd100 && data[2] == 8'(wide ? 2 : 1) && data[3] == 8'h01,
+                     $sformatf("ROAD_%0d reads %02x %02x %02x %02x after the last write", Road,
+                               data[0], data[1], data[2], data[3]));
+      env.read_regs(RegDropBase, 16'h0170 - RegDropBase, data);
+      for (int i = 0; i + 1 < data.size(); i += 2) c[RegDropBase+16'(i)] = {data[i+1], data[i]};
+      drop_sum = longint'(c[RegLate]) + c[RegOrder] + c[RegOverflow] + c[RegDiscard] + c[RegFlush]
+          + c[RegFifoEcc];
+      for (int l = 0; l < Layers; l++) layer_sum += c[RegDropBase+16'(2*l)];
+      lul_log::note($sformatf(
+                    "full traffic, %0d road writes: LAPPED %0d, OVERFLOW %0d, DISCARD %0d, CANDIDATES %0d, CAND_OVERFLOW %0d",
+                    writes, c[RegLapped], c[RegOverflow], c[RegDiscard], c[RegCandidates],
+                    c[RegCandOverflow]));
+      lul_log::check(c[RegLate] == 0 && c[RegOrder] == 0, $sformatf(
+                     "full traffic: LATE %0d, ORDER %0d", c[RegLate], c[RegOrder]));
+      if (c[RegOverflow] != 16'hFFFF)
+        lul_log::check(layer_sum == drop_sum, $sformatf(
+                       "full traffic: DROP_L add up to %0d, the reasons to %0d", layer_sum,
+                       drop_sum));
+      env.set_enable(1'b0);
+      env.wait_cycles(2000);
+    endtask
+
+    task automatic body();
+      lul_counters_t c;
+      bring_up(8, 0, 1);
+      for (int r = 0; r < Road; r++) env.write_road(r, 100, 0, 2, 1'b1);
+      env.write_road(Road, 102, 0, 1, 1'b1);
+      env.set_enable(1'b1);
+
+      saturated_phase();
+      env.final_checks(c);
+      lul_log::check(c.lapped == 0 && c.cand_overflow == 0 && c.overflow == 0, $sformatf(
+                     "at the throughput target: LAPPED %0d, CAND_OVERFLOW %0d, OVERFLOW %0d",
+                     c.lapped, c.cand_overflow, c.overflow));
+      full_phase();
+      env.finish();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // head_double_upset
+  // ==========================================================================
+
+  // The waiting head of layer 5 takes a single-bit error when its hit
+  // arrives, which is corrected only where the hit is read and never written
+  // back. A second bit of the same word is upset from 4 cycles before the
+  // close of its crossing to 4 cycles after it. An upset before the close
+  // makes a double-bit error at the read, so the hit is discarded, counted in
+  // FIFO_ECC and DROP_L and reported by the loss flag. An upset after it
+  // finds the hit gone, and the first error is corrected and counted in
+  // FIFO_CORRECTED. Within a cycle of the close either may happen, and the
+  // word and counters must then agree with the one seen. The sweep runs on a
+  // road of 32 layers and on one of exactly MIN_HITS layers, which loses its
+  // candidate when the hit is discarded.
+  class test_head_double_upset extends lul_review_test;
+    localparam int Window    = 4;
+    localparam int FirstBit  = 14;
+    localparam int SecondBit = 9;
+
+    int discarded = 0;
+    int corrected = 0;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // the expected event without the hit of FaultLayer, as another outcome
+    function lul_event_exp add_discard(int crossing, bit only);
+      foreach (env.sb.pending[i]) begin
+        lul_event_exp e = env.sb.pending[i];
+        lul_event_exp without;
+        if (e.crossing != crossing) continue;
+        without = new();
+        without.crossing    = e.crossing;
+        without.mask        = e.mask & ~(32'h1 << FaultLayer);
+        without.hits        = e.hits;
+        without.close_cycle = e.close_cycle;
+        if (only) foreach (e.outcomes[o]) e.outcomes[o].alive = 1'b0;
+        e.outcomes.push_back(env.make_outcome(without, env.view, 1'b0));
+        return e;
+      end
+      lul_log::error($sformatf("testbench: no expected event of crossing %0d", crossing));
+      return null;
+    endfunction
+
+    task automatic one_case(int layers, int offset);
+      bit       [31:0] valid;
+      lul_hit_t        hits  [Layers];
+      int              crossing = env.crossing_ahead(6);
+      int              first = env.sb.words.size();
+      longint          at;
+      longint          close;
+      lul_event_exp    e;
+      int              words;
+      bit              lost;
+
+      road_hits(road_a, first_layers(layers), valid, hits);
+      at    = env.schedule_event(crossing, valid, hits);
+      close = close_of(crossing);
+      env.wait_until(at + 1);
+      arm(0, FtFifoHead, FmNow, 0, 0, FirstBit);
+      wait_applied(0, 4, "first head upset");
+      disarm(0);
+      env.wait_until(close + offset - 1);
+      arm(0, FtFifoHead, FmNow, 0, 0, SecondBit);
+      wait_applied(0, 4, "second head upset");
+      disarm(0);
+
+      env.wait_until(close + 2);
+      if (offset <= 1) e = add_discard(crossing, offset < -1);
+      env.drain(3000);
+
+      words = 0;
+      lost  = 1'b0;
+      for (int i = first; i < env.sb.words.size(); i++)
+        if (env.sb.words[i].crossing == CrossingWidth'(crossing)) begin
+          words++;
+          lost = env.sb.words[i].hit_count != CountWidth'(layers);
+        end
+      if (words == 0) lost = 1'b1;
+      if (offset < -1) lul_log::check(lost, $sformatf(
+                                      "%0d layers, second upset %0d cycles from the close: hit kept",
+                                      layers, offset));
+      if (offset > 1) lul_log::check(!lost, $sformatf(
+                                     "%0d layers, second upset %0d cycles from the close: hit lost",
+                                     layers, offset));
+      lul_log::note($sformatf("%0d layers, second upset %0d cycles from the close: hit %s, %0d words",
+                              layers, offset, lost ? "discarded" : "kept", words));
+
+      // the model learns which of the two happened
+      if (lost) begin
+        discarded++;
+        env.align.layer_total[FaultLayer]++;
+        env.sb.note_loss(close, 1'b1);
+      end else corrected++;
+      if (e != null) begin
+        foreach (e.outcomes[o]) if (e.outcomes[o].unseen() > 0) e.outcomes[o].alive = 1'b0;
+      end
+    endtask
+
+    task automatic body();
+      int unsigned ecc;
+      int unsigned fixed;
+      start_up(Window);
+      for (int offset = -4; offset <= 4; offset++) one_case(32, offset);
+      for (int offset = -4; offset <= 4; offset++) one_case(8, offset);
+      one_road(road_b);
+      env.read_counter(RegFifoEcc, ecc);
+      env.read_counter(RegFifoCorrected, fixed);
+      lul_log::note($sformatf("%0d hits discarded, %0d corrected; FIFO_ECC %0d, FIFO_CORRECTED %0d",
+                              discarded, corrected, ecc, fixed));
+      env.expect_count("FIFO_ECC", discarded, discarded);
+      env.expect_count("FIFO_CORRECTED", corrected, corrected);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // bunch_reset_mid_traffic
+  // ==========================================================================
+
+  // Bunch resets, out of phase and in phase by turns, each alone in random
+  // traffic while the hits of a road wait under WINDOW = 4 and earlier
+  // roads run in the engine. In the first cycle after each reset every layer
+  // of another road presents a hit of crossing 0, and SDA falls for the
+  // START of a read of FLUSH. Words, counters and loss flags are checked
+  // against the model.
+  class test_bunch_reset_traffic extends lul_review_test;
+    localparam int Rounds = 6;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // the rest of a read of FLUSH whose START fell in the first cycle
+    task automatic read_flush(output int unsigned value);
+      bit       ack;
+      bit [7:0] low;
+      bit [7:0] high;
+      env.i2c.lock.get();
+      env.i2c.idle = 1'b0;
+      env.i2c.finish_start();
+      env.i2c.write_byte({env.i2c.address, 1'b0}, ack);
+      lul_log::check(ack, "START in the first cycle after a bunch reset not taken");
+      env.i2c.write_byte(RegFlush[15:8], ack);
+      env.i2c.write_byte(RegFlush[7:0], ack);
+      env.i2c.start();
+      env.i2c.write_byte({env.i2c.address, 1'b1}, ack);
+      env.i2c.read_byte(1'b1, low);
+      env.i2c.read_byte(1'b0, high);
+      env.i2c.stop();
+      env.i2c.lock.put();
+      value = {high, low};
+    endtask
+
+    task automatic reset_round(int round, lul_track_gen tracks);
+      bit          [31:0] valid;
+      lul_hit_t           hits   [Layers];
+      int                 road = round % 6;
+      int                 crossing;
+      longint             at;
+      int unsigned        flush;
+      bit                 in_phase = round % 2;
+
+      // traffic in flight, its hits closed
+      track_traffic(tracks, 4, 6, 12, 10);
+      while (env.stimulus_pending()) env.wait_cycles(1);
+
+      // a road buffered and the reset a crossing later
+      if (in_phase) begin
+        crossing = (env.orbit - 2) % env.orbit;
+        at = env.cycle_of(env.orbit - 1, 1, 12);
+      end else begin
+        crossing = env.crossing_ahead(6);
+        at = env.cycle_of(crossing) + 3;
+      end
+      road_hits(road, AllLayers, valid, hits);
+      void'(env.schedule_event_at(crossing, valid, hits, at - 3));
+      env.schedule_bunch_reset(at);
+
+      // the first cycle after it, on both ports
+      road_hits((road + 3) % 6, AllLayers, valid, hits);
+      void'(env.schedule_event_at(0, valid, hits, at + 1));
+      env.reset_end_cycle   = at;
+      env.first_cycle_start = 1'b1;
+      env.wait_until(at + 2);
+      lul_log::check(!env.first_cycle_start, "testbench: START not driven after the bunch reset");
+      read_flush(flush);
+      lul_log::check(flush == env.sat(env.align.flush_total), $sformatf(
+                     "round %0d (%s): FLUSH reads %0d, expected %0d", round,
+                     in_phase ? "in phase" : "out of phase", flush, env.align.flush_total));
+      lul_log::note($sformatf("round %0d: bunch reset %s at cycle %0d, FLUSH %0d", round,
+                              in_phase ? "in phase" : "out of phase", at, flush));
+    endtask
+
+    task automatic body();
+      lul_track_gen tracks = new($urandom());
+      bring_up(8, 0, 4);
+      random_roads(6);
+      env.set_enable(1'b1);
+      for (int round = 0; round < Rounds; round++) reset_round(round, tracks);
+      track_traffic(tracks, 20, 6, 12, 10);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -806,6 +1547,26 @@ package lul_tb_review_tests_pkg;
         end
         "tmr_gate_upset": begin
           test_tmr_gate_upset test = new(env);
+          return test;
+        end
+        "orbit_change_flush": begin
+          test_orbit_change_flush test = new(env);
+          return test;
+        end
+        "single_flop_gates": begin
+          test_single_flop_gates test = new(env);
+          return test;
+        end
+        "road_write_under_traffic": begin
+          test_road_write_traffic test = new(env);
+          return test;
+        end
+        "head_double_upset": begin
+          test_head_double_upset test = new(env);
+          return test;
+        end
+        "bunch_reset_mid_traffic": begin
+          test_bunch_reset_traffic test = new(env);
           return test;
         end
         default: return null;
