@@ -8,7 +8,7 @@ smtbmc bitwuzla
 [script]
 # The frontend lacks $onehot, so the decoder is read with the equivalent mask test.
 exec -- sed -e "s/[$]onehot(syndrome)/((syndrome != '0) \&\& ((syndrome \& (syndrome - 1'b1)) == '0))/" lul_secded_dec.sv > lul_secded_dec_rewritten.sv
-read_slang -D SYNTHESIS lul_clock_gate_open.sv lul_pkg.sv lul_tmr_reg_single.sv lul_secded_enc.sv lul_secded_dec_rewritten.sv lul_ingest_layer.sv lul_ingest_layer_formal.sv --top lul_ingest_layer_formal
+read_slang -D SYNTHESIS lul_clock_gate_open.sv lul_pkg.sv lul_tmr_reg_single.sv lul_secded_enc.sv lul_secded_dec_rewritten.sv lul_ingest_layer.sv lul_track_pair.sv lul_ingest_layer_formal.sv --top lul_ingest_layer_formal
 prep -top lul_ingest_layer_formal
 
 [files]
@@ -18,4 +18,5 @@ dv/formal/lul_tmr_reg_single.sv
 rtl/prim/lul_secded_enc.sv
 rtl/prim/lul_secded_dec.sv
 rtl/lul_ingest_layer.sv
+dv/formal/lul_track_pair.sv
 dv/formal/lul_ingest_layer_formal.sv

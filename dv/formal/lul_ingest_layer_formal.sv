@@ -25,12 +25,6 @@ module lul_ingest_layer_formal (
 
   typedef logic [CountWidth-1:0] count_t;
 
-  typedef enum logic [1:0] {
-    Idle   = 2'd0,
-    Inside = 2'd1,
-    Gone   = 2'd2
-  } track_e;
-
   logic                    match;
   logic                    hit_valid;
   lul_pkg::lul_event_hit_t hit;
@@ -80,10 +74,10 @@ module lul_ingest_layer_formal (
   // A hit is taken unless one of the three drop pulses names it, and a head
   // leaves with a flush pulse or at a close with a hit, discard or error.
   logic   started_q = 1'b0;
+  logic   check;
   logic   push;
   logic   pop;
   count_t count_q;
-  count_t ahead;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
@@ -91,65 +85,44 @@ module lul_ingest_layer_formal (
     if (!started_q) assume (!rst_ni);
   end
 
+  assign check = started_q && rst_ni;
   assign push  = valid_i && !late && !order && !overflow;
   assign pop   = draining || (close_i && (hit_valid || discard || ecc_error));
-  assign ahead = count_q - count_t'(pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) count_q <= '0;
-    else count_q <= count_q + count_t'(push) - count_t'(pop);
-  end
 
   // ==========================================================================
   // Tracked hits
   // ==========================================================================
 
-  track_e            state_a_q;
-  track_e            state_b_q;
-  lul_pkg::lul_hit_t data_a_q;
-  lul_pkg::lul_hit_t data_b_q;
-  count_t            ahead_a_q;
-  count_t            ahead_b_q;
-  logic              take_a;
-  logic              take_b;
+  logic              inside_a;
+  logic              inside_b;
+  count_t            ahead_a;
+  count_t            ahead_b;
   logic              leave_a;
   logic              leave_b;
+  lul_pkg::lul_hit_t data_a;
+  lul_pkg::lul_hit_t data_b;
 
-  assign take_a  = push && track_i && state_a_q == Idle;
-  assign take_b  = push && track_i && state_a_q != Idle && state_b_q == Idle;
-  assign leave_a = pop && state_a_q == Inside && ahead_a_q == '0;
-  assign leave_b = pop && state_b_q == Inside && ahead_b_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_a_q <= Idle;
-      state_b_q <= Idle;
-      data_a_q  <= '0;
-      data_b_q  <= '0;
-      ahead_a_q <= '0;
-      ahead_b_q <= '0;
-    end else begin
-      if (take_a) begin
-        state_a_q <= Inside;
-        data_a_q  <= hit_i;
-        ahead_a_q <= ahead;
-      end else if (leave_a) begin
-        state_a_q <= Gone;
-      end else if (pop && state_a_q == Inside) begin
-        ahead_a_q <= ahead_a_q - 1'b1;
-      end
-
-      if (take_b) begin
-        state_b_q <= Inside;
-        data_b_q  <= hit_i;
-        ahead_b_q <= ahead;
-      end else if (leave_b) begin
-        state_b_q <= Gone;
-      end else if (pop && state_b_q == Inside) begin
-        ahead_b_q <= ahead_b_q - 1'b1;
-      end
-    end
-  end
+  lul_track_pair #(
+      .T    (lul_pkg::lul_hit_t),
+      .Depth(Depth)
+  ) u_track (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .check_i   (check),
+      .push_i    (push),
+      .pop_i     (pop),
+      .track_i   (track_i),
+      .data_i    (hit_i),
+      .count_o   (count_q),
+      .inside_a_o(inside_a),
+      .inside_b_o(inside_b),
+      .ahead_a_o (ahead_a),
+      .ahead_b_o (ahead_b),
+      .leave_a_o (leave_a),
+      .leave_b_o (leave_b),
+      .data_a_o  (data_a),
+      .data_b_o  (data_b)
+  );
 
   // ==========================================================================
   // Properties
@@ -166,10 +139,10 @@ module lul_ingest_layer_formal (
 
   always_comb begin
     sent        = '0;
-    sent.straw  = expect_a ? data_a_q.straw : data_b_q.straw;
-    sent.drift  = expect_a ? data_a_q.drift : data_b_q.drift;
-    sent.tot    = expect_a ? data_a_q.tot : data_b_q.tot;
-    sent.ht     = expect_a ? data_a_q.ht : data_b_q.ht;
+    sent.straw  = expect_a ? data_a.straw : data_b.straw;
+    sent.drift  = expect_a ? data_a.drift : data_b.drift;
+    sent.tot    = expect_a ? data_a.tot : data_b.tot;
+    sent.ht     = expect_a ? data_a.ht : data_b.ht;
     sent.parity = ^{sent.straw, sent.drift, sent.tot, sent.ht};
   end
 
@@ -187,43 +160,35 @@ module lul_ingest_layer_formal (
   lul_secded_enc #(
       .DataWidth(32)
   ) u_enc_a (
-      .data_i(data_a_q),
+      .data_i(data_a),
       .code_o(code_a)
   );
 
   lul_secded_enc #(
       .DataWidth(32)
   ) u_enc_b (
-      .data_i(data_b_q),
+      .data_i(data_b),
       .code_o(code_b)
   );
 
-  assign slot_a = u_dut.control_q.read_ptr + ptr_t'(ahead_a_q) - 1'b1;
-  assign slot_b = u_dut.control_q.read_ptr + ptr_t'(ahead_b_q) - 1'b1;
+  assign slot_a = u_dut.control_q.read_ptr + ptr_t'(ahead_a) - 1'b1;
+  assign slot_b = u_dut.control_q.read_ptr + ptr_t'(ahead_b) - 1'b1;
 
   always_comb begin
-    if (started_q && rst_ni) begin
+    if (check) begin
       p_pop : assert (pop == u_dut.pop);
       p_push : assert (push == u_dut.push);
       p_count : assert (u_dut.count == count_q);
-      p_depth : assert (count_q <= count_t'(Depth));
       p_drain : assert (u_dut.drain <= count_q);
       p_store : assert (u_dut.head_valid || u_dut.store_empty);
       p_flags : assert (u_dut.head_valid || (!u_dut.match_q && !u_dut.double_q && !u_dut.stale_q));
-      p_data_a : assert (!leave_a || u_dut.head_hit == data_a_q);
-      p_data_b : assert (!leave_b || u_dut.head_hit == data_b_q);
+      p_data_a : assert (!leave_a || u_dut.head_hit == data_a);
+      p_data_b : assert (!leave_b || u_dut.head_hit == data_b);
       p_sent : assert (!(expect_a || expect_b) || hit == sent);
-      p_held_a : assert (state_a_q != Inside || ahead_a_q < count_q);
-      p_held_b : assert (state_b_q != Inside || ahead_b_q < count_q);
-      p_state : assert (state_a_q != 2'd3 && state_b_q != 2'd3);
-      p_pair : assert (state_b_q == Idle || state_a_q != Idle);
-      p_order : assert (state_b_q != Gone || state_a_q == Gone);
-      p_order_inside : assert (state_a_q != Inside || state_b_q != Inside ||
-                               ahead_a_q < ahead_b_q);
-      p_code_a : assert (state_a_q != Inside ||
-                         (ahead_a_q == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_a]) == code_a);
-      p_code_b : assert (state_b_q != Inside ||
-                         (ahead_b_q == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_b]) == code_b);
+      p_code_a : assert (!inside_a ||
+                         (ahead_a == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_a]) == code_a);
+      p_code_b : assert (!inside_b ||
+                         (ahead_b == '0 ? u_dut.head_code_q : u_dut.storage_q[slot_b]) == code_b);
     end
   end
 
