@@ -69,7 +69,8 @@ unit-%: unit-sim-%
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
 
-FORMAL_PROOFS := tmr_reg fifo ingest_layer candidate_queue fault_manager fault_manager_endcap
+FORMAL_PROOFS := tmr_reg fifo ingest_layer candidate_queue fault_manager fault_manager_endcap \
+                 sequencer_port sequencer_port_endcap
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
