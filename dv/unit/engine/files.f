@@ -5,4 +5,5 @@ rtl/lul_sequencer_slot.sv
 rtl/lul_sequencer.sv
 rtl/lul_fault_manager.sv
 dv/formal/lul_fault_manager_sva.sv
+dv/formal/lul_sequencer_sva.sv
 dv/unit/engine/tb_engine.sv
