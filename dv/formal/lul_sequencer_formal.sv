@@ -282,7 +282,7 @@ module lul_sequencer_formal
   // Properties
   // ==========================================================================
 
-  logic retire_waiting_q;
+  logic        retire_waiting_q;
   lul_retire_t retire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,7 +322,7 @@ module lul_sequencer_formal
       end
     end
 
-    // A retire on show stays, unchanged, until it is taken.
+    // retire fields of the loaded header
     if (Stall) begin : g_stall
       always_comb begin
         if (check) begin
@@ -361,6 +361,7 @@ module lul_sequencer_formal
     end
   end
 
+  // A retire on show stays, unchanged, until it is taken.
   if (Stall) begin : g_stall
     always_comb begin
       if (check) begin
