@@ -339,14 +339,15 @@ with ``SYNTHESIS`` defined, so its own simulation assertions take no part.
 passes a proof only when SymbiYosys ends with the status ``PASS``. A failed or
 undecided proof (``FAIL``, ``UNKNOWN``), a parse error, a missing status file or
 a missing tool fails the target. The tools are ``sby``, ``yosys``,
-``yosys-abc``, ``yices-smt2`` and ``bitwuzla``. ``make formal-NAME`` runs one proof, and the logs are written to
-``build/formal/``.
+``yosys-abc``, ``yices-smt2`` and ``bitwuzla``. ``make formal-NAME`` runs one
+proof, and the logs are written to ``build/formal/``.
 
 Ordered data are checked with two tracked elements. The harness picks two
 arbitrary accepted words (or candidates) with a free input, counts the words
 ahead of each, and asserts that each leaves when its count reaches zero, with
 its own data, and that the second never leaves before the first. Because the
-choice is free, the proof covers every pair of words.
+choice is free, the proof covers every pair of words. The FIFO and ingest
+proofs share this scoreboard (``lul_track_pair.sv``).
 
 Every proof is unbounded. The k-induction proofs state the induction depth,
 which is also the depth of their base case.
@@ -354,9 +355,13 @@ which is also the depth of their base case.
 4.2 Properties
 --------------
 
-The properties of each proof are listed in the following table. Run times were
-measured in one run of ``make formal`` (308 s in all) on a shared 8-core
-machine under a load average of 60 to 70, so they are upper figures.
+The properties of each proof are listed in the following table. The times are
+the CPU time of the prover, which ``run.sh`` prints, with the clock time in
+parentheses. They were measured in one run of ``make formal`` on the shared
+8-core machine under a load average of 80 to 130, which stretched the clock
+time twenty- to fortyfold. The two ``sequencer_bound`` proofs were timed in
+runs of ``make formal-NAME`` made beside it. Together the ten proofs took
+about 7 minutes of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +380,7 @@ machine under a load average of 60 to 70, so they are upper figures.
        A second copy may be hit once the first is clean again.
      - smtbmc yices
      - k = 20
-     - 4 s
+     - 1 s (26 s)
    * - ``fifo``
      - ``lul_fifo`` at depth 4: count equals accepted pushes less pops and
        never exceeds the depth, ``full_o`` and ``empty_o`` follow the count,
@@ -383,7 +388,7 @@ machine under a load average of 60 to 70, so they are upper figures.
        is lost or duplicated.
      - abc pdr
      - unbounded
-     - 43 s
+     - 10 s (213 s)
    * - ``ingest_layer``
      - The elastic FIFO of ``lul_ingest_layer`` at depth 4: a hit is taken
        exactly when none of the late, order and overflow pulses names it, a
@@ -393,7 +398,7 @@ machine under a load average of 60 to 70, so they are upper figures.
        on ``hit_o``.
      - smtbmc bitwuzla
      - k = 3
-     - 57 s
+     - 12 s (217 s)
    * - ``candidate_queue``
      - ``lul_candidate_queue`` at 8 entries: the busy entries are exactly the
        candidate being filled, the waiting ones and the ones popped and not yet
@@ -404,25 +409,90 @@ machine under a load average of 60 to 70, so they are upper figures.
        and with the header it was accepted with.
      - smtbmc bitwuzla
      - k = 3
-     - 43 s
+     - 12 s (210 s)
    * - ``fault_manager``, ``fault_manager_endcap``
      - ``lul_fault_manager`` in each build at full size: when the two first
        results (A1 and B1, or P1 and P2) differ in any bit, the verdict
-       carries the mismatch or parameter flag. When no third result repeats a first one
-       (a double fault), the verdict carries the mismatch flag without the
-       corrected flag. A slot's committed state changes only at its road
-       start (to zero) or at a step commit of that slot, and then only to a
-       value held by two agreeing results: both first results, or a first
-       and a third. Agreeing first results without a parameter error are
-       committed. A head verdict carries a score backed in the same way.
+       carries the mismatch or parameter flag. When no third result repeats a
+       first one (a double fault), the verdict carries the mismatch flag
+       without the corrected flag. A slot's committed state changes only at
+       its road start (to zero) or at a step commit of that slot, and then
+       only to a value held by two agreeing results: both first results, or a
+       first and a third. Agreeing first results without a parameter error
+       are committed. A head verdict carries a score backed in the same way.
        A result of the slot's current generation is stored, with its written
        bit, in the buffer of its copy and pass (one buffer entry, chosen
        freely, is tracked).
      - smtbmc yices
      - k = 2
-     - 103 s, 58 s
+     - 39 s (729 s), 18 s (372 s)
+   * - ``sequencer_port``, ``sequencer_port_endcap``
+     - ``lul_sequencer`` with both slots in each build, the output port
+       stalled at will: a retire on show stays, unchanged, until it is taken
+       (``p_retire_held``), and a release comes exactly with a taken retire.
+       Every release names the entry of a slot that holds a road, so a road
+       retires once, and the retire carries the road, crossing, hit count and
+       configuration error of the header that slot was loaded with. A slot
+       is loaded only when free or in the cycle its retire is taken, the two
+       slots never hold the same entry, and ``slot_busy_o`` follows the loads
+       and releases.
+     - abc pdr
+     - unbounded
+     - 7 s (122 s), 6 s (113 s)
+   * - ``sequencer_bound``, ``sequencer_bound_endcap``
+     - ``lul_sequencer`` in each build, a lone road (the pool offers a
+       candidate only while both slots are free), the output port ready: a
+       step or head commit comes at most B cycles after the load or the
+       previous commit (``p_step_bound``), the slot releases its entry at
+       most B + W + 1 cycles after its last commit (``p_end_bound``) and at
+       most W + 1 cycles after its head commit (``p_head_retire``), and the
+       head is committed once. The load and release properties of
+       ``sequencer_port`` hold here too.
+     - abc pdr
+     - unbounded
+     - 93 s (1338 s), 228 s (3984 s)
 
-4.3 Abstractions
+4.3 Retire bound of the sequencer
+---------------------------------
+
+A loaded slot retires within N = (S + 1) B + W + 1 cycles while the output
+port is ready, third passes included. S is the number of set bits of the
+road's mask (at most 32), B the step bound and W the retire wait. With S = 32
+this gives 1470 cycles in the barrel build and 1998 in the end-cap build. The
+figures come from the architecture as follows, with C = 8 issue cycles per
+chunk (one per unit), D = 5 cycles from the last issue cycle of a closing pass
+to its verdict, and P first passes per step (1 in the barrel build, 2 in the
+end-cap build).
+
+- B = 2 + 2C (P + 1) + 2D, which is 44 cycles (barrel) and 60 cycles
+  (end-cap). The first chunk of a road is ready 2 cycles after the load,
+  when its record is registered. After a commit the next chunk is ready no
+  later than the verdict, because the step gap (3 cycles) and the vote gap
+  (5 cycles) end before the verdict comes 5 cycles after its chunk. Each of
+  the P first passes and the third pass waits for at most one chunk of the
+  other slot, since the grant alternates, and then issues for C cycles. The
+  first compare and the vote each come D cycles after their chunk. A chunk
+  issued ahead and squashed is cut at the verdict and adds nothing. Head
+  chunks are one cycle long, so the head takes less than a step.
+- W = 17. With the port ready, a retire on show is taken in its cycle. A
+  finished slot waits only while the other slot's retire is on show, and
+  that slot stays on show for consecutive cycles only when it is reloaded
+  at its retire with a candidate whose header fails parity, which retires at
+  once. With both slots holding a road the pool has at most 14 waiting
+  candidates, and the road builder adds at most one every 8 cycles, so at
+  most 17 such retires follow each other.
+- A road commits at most S steps and one head. Each commit comes within B of
+  the previous one or of the load, and the road leaves at most W + 1 cycles
+  after its head commit. An aborted road leaves at most B + W + 1 cycles
+  after its last commit, which is no later.
+
+``sequencer_bound`` proves the commit and retire terms with these B and W
+for a lone road in each build. The step count (at most S step commits, each
+for a set bit of the mask and each layer once) is checked in simulation only,
+because its proof is undecided (section 4.7). With both slots loaded every
+term is checked in simulation only (section 4.5).
+
+4.4 Abstractions
 ----------------
 
 The following table lists what the harnesses leave out or replace, and why
@@ -440,9 +510,9 @@ the proofs still hold for the RTL.
        gate latch itself, an extra edge from an upset latch and the glitch
        behaviour are not proved.
    * - TMR register as one register (``lul_tmr_reg_single.sv``)
-     - Used by the ingest, candidate pool and fault manager proofs, which
-       inject no upsets. The TMR proof shows that without upsets the voted
-       output equals this register.
+     - Used by the ingest, candidate pool, fault manager and sequencer
+       proofs, which inject no upsets. The TMR proof shows that without
+       upsets the voted output equals this register.
    * - Upsets in the TMR proof
      - Yosys ``abstract -state`` loads a free value into one copy at every
        edge where the harness raises that copy's upset signal.
@@ -460,8 +530,27 @@ the proofs still hold for the RTL.
      - Results, slot generations and road starts are free. The properties
        concern the buffers of the commit slot and the committed state, and
        do not depend on the datapath order.
+   * - Datapath and fault manager of the sequencer
+     - A verdict comes 5 cycles after the last issue cycle of a closing pass
+       (pass 0 in the barrel build, pass 1 in the end-cap build, or a third
+       pass), for that slot and with that head bit, when the slot still has
+       the generation of that issue. A free input drops a due verdict.
+       Mismatch, parameter error, score and decision are free, and the
+       corrected flag only follows a third pass without mismatch. A
+       mismatch after a first compare therefore asks for a third pass and a
+       mismatch after a third pass is a double fault.
+   * - Candidate pool of the sequencer
+     - The head is valid while the model has waiting candidates, which arrive
+       at most one every 8 cycles while waiting and held entries number fewer
+       than 16. The offered entry is never one a slot holds. The header,
+       including its parity, is free. In the bound proofs a candidate is
+       offered only while both slots are free.
+   * - Records of the sequencer
+     - Only the parity bit of each record is free, the data bits are zero.
+       Record data reach ``x_o`` alone, and the layer of a step comes from
+       the sequencer's own read tag.
 
-4.4 Simulation checks
+4.5 Simulation checks
 ---------------------
 
 Each proof also exists as concurrent SVA in a bind file, which the unit
@@ -494,8 +583,20 @@ bind files keep a model queue of every word instead of two tracked ones.
      - ``engine``
      - Reads the buffers of the commit slot through the design's own
        ``value`` and ``filled`` signals.
+   * - ``lul_sequencer_sva.sv``
+     - ``engine``
+     - Both slots loaded, with the real fault manager and the testbench's
+       faults. Checks every layer instead of one, and also that each verdict
+       follows a closing issue of its slot by 5 cycles. The bound counters
+       skip the cycles in which the port holds a retire back.
 
-4.5 Checks of the harnesses
+The engine unit test passes with both bind files on both simulators with seed
+1 (2374 checks on the event-driven simulator, 2370 on Verilator), and on the
+event-driven simulator with seeds 2 and 3. With B set
+to 10 in a copy of ``lul_sequencer_sva.sv``, ``p_step_bound`` fails on the
+event-driven simulator, which shows that the bind is active.
+
+4.6 Checks of the harnesses
 ---------------------------
 
 Each harness was run once against a fault put by hand into a copy of the RTL
@@ -533,15 +634,26 @@ those harnesses, which only added assertions.
    * - ``fault_manager``
      - double fault taken only from an unresolved third pair
      - ``UNKNOWN``, ``p_double_flagged``
+   * - ``sequencer_port``
+     - retire port given to slot 1 whenever slot 1 retires
+     - ``FAIL``, ``p_retire_held``
+   * - ``sequencer_bound``
+     - step bound B lowered to 20 in the harness
+     - ``FAIL``, ``p_step_bound``
 
-4.6 Limits
+4.7 Limits
 ----------
 
-The sequencer has no proof. Its retire bound needs a model of the datapath and
-fault manager that returns a verdict five cycles after the last issue cycle of
-every step, and a bound for a 32-layer road with third passes lies far beyond
-the depth that a bounded proof of both slots reaches here. The retire limit of
-4096 cycles is checked in simulation by the sequencer's own assertion.
+The bound of section 4.3 is proved for a lone road only. Two runs were
+stopped undecided and are not in ``FORMAL_PROOFS``. The same bound with both
+slots free to load (``make formal-sequencer_bound_two``) had no result after
+more than 6 minutes of CPU time (100 minutes of clock time). The lone road
+closes in 93 s, so the interleaving of the two slots is what keeps this run
+open. The step count of a lone road in the barrel build (``make
+formal-sequencer_layers``) had no result after 13.5 minutes of CPU time (97
+minutes of clock time). Interleaved roads, the retire wait W and the step
+count are therefore covered by the argument of section 4.3 and the
+simulation check alone.
 
 The candidate pool is proved at 8 entries, because at 4 entries
 ``lul_candidate_queue.sv`` does not elaborate (the waiting-list tail is
@@ -549,12 +661,7 @@ indexed with a 4-bit slice of a 3-bit count).
 
 The fault manager proofs take the verdict timing from the design (the commit
 register and the slot generation). They do not prove that every step gets a
-verdict.
-
-The engine unit test stops on the TMR assertion ``a_copies_agree`` in the
-sequencer slots before its end on the event-driven simulator, and does not
-compile on Verilator (``tb_engine.sv`` leaves ``config_error`` out of a
-pattern), so the fault manager bind has run only up to that point there.
+verdict. The sequencer proofs assume that timing for the fault manager.
 
 The mutual exclusion of ``late_o``, ``order_o`` and ``overflow_o`` and the
 window rules of the ingest layer are not proved.
