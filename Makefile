@@ -84,8 +84,10 @@ formal-%:
 # test keeps to the event-driven simulator apart from the accuracy run.
 test: units-sim model tests accuracy
 
+TEST_JOBS ?= $(JOBS)
+
 tests:
-	BUILD=$(BUILD) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
+	BUILD=$(BUILD) JOBS=$(TEST_JOBS) SIM_CMD="$(SIM)" SIM_TOP_FLAG="$(SIM_TOP)" SIM_SEED_FLAG="$(SIM_SEED)" \
 	  SIM_DEFINE_FLAG="$(SIM_DEFINE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" SIM_LABEL=sim \
 	  bash dv/tb/run_tests.sh
 
@@ -200,8 +202,10 @@ MUTANT_UNITS := lul_mac_array lul_activation lul_road_builder lul_secded_dec lul
                 lul_param_store lul_ingest_layer lul_ingest lul_candidate_queue lul_sequencer \
                 lul_sequencer_slot lul_fault_manager lul_regfile lul_i2c_target lul_fifo
 
+MUTANT_JOBS ?= 4
+
 mutants:
-	BUILD=$(BUILD) JOBS=4 bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+	BUILD=$(BUILD) JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 # -----------------------------------------------------------------------------
 # Upset campaign, both builds
@@ -214,17 +218,63 @@ UPSETS       ?= 5000
 UPSETS_SHORT ?= 500
 UPSET_CHUNKS ?= 8
 UPSET_OUT    ?= $(BUILD)/upset
+UPSET_JOBS   ?= $(JOBS)
 
 upsets:
 	$(PYTHON) dv/upset/campaign.py --out $(UPSET_OUT) --upsets $(UPSETS) --chunks $(UPSET_CHUNKS) \
-	  --jobs $(JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
+	  --jobs $(UPSET_JOBS) --sim "$(SIM)" --sim-top="$(SIM_TOP)" --sim-seed="$(SIM_SEED)" \
 	  --verilator "$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps"
 
 upsets-short:
 	$(MAKE) --no-print-directory upsets UPSETS=$(UPSETS_SHORT) UPSET_OUT=$(BUILD)/upset-short
 
-# coverage stays out of CI until a full run of it has passed
-ci: lint elab test formal mutants upsets-short
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+
+# The targets run side by side, each with a fixed number of jobs, and each
+# writes its own log. The jobs add up to more than 8 cores while the short
+# targets run, so that the cores stay full when the tests and coverage are left
+# alone. Sub-makes share the job slots, so the formal proofs and unit tests run
+# in parallel on the slots that the short targets give back.
+CI_TARGETS  := lint elab test formal mutants upsets-short coverage
+CI_DIR       = $(BUILD)/ci
+CI_SLOTS    ?= 8
+
+CI_TEST_JOBS := $(if $(filter coverage,$(CI_TARGETS)),6,8)
+
+CI_ARGS_test         := TEST_JOBS=$(CI_TEST_JOBS) JOBS=3
+CI_ARGS_coverage     := JOBS=6
+CI_ARGS_mutants      := MUTANT_JOBS=2
+CI_ARGS_upsets-short := UPSET_JOBS=2
+
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@$(MAKE) --no-print-directory -k -j $(CI_SLOTS) $(addprefix ci-,$(CI_TARGETS)); \
+	  status=$$?; \
+	  echo; printf '%-16s %6s %8s\n' target exit seconds; \
+	  for target in $(CI_TARGETS); do \
+	    if [ -f $(CI_DIR)/$$target.status ]; then printf '%-16s %6s %8s\n' $$(cat $(CI_DIR)/$$target.status); \
+	    else printf '%-16s %6s %8s\n' $$target none -; status=1; fi; \
+	  done; \
+	  passed=$$(awk '$$2 == 0' $(CI_DIR)/*.status 2>/dev/null | wc -l); \
+	  echo "targets: $$passed passed, $$(( $(words $(CI_TARGETS)) - passed )) failed"; \
+	  exit $$status
+
+ci-%:
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$* $$status $$seconds" > $(CI_DIR)/$*.status; \
+	if [ $$status -eq 0 ]; then \
+	  grep -E "[0-9]+ passed, [0-9]+ failed|^(correct|silent wrong) " $(CI_DIR)/$*.log | sed "s/^/$*: /"; \
+	  echo "PASS   $* after $$seconds s"; \
+	else \
+	  tail -40 $(CI_DIR)/$*.log; echo "FAIL   $* after $$seconds s, see $(CI_DIR)/$*.log"; \
+	fi; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Power of the synthesized netlist, outside CI
