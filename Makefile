@@ -237,7 +237,7 @@ upsets-short:
 # targets run, so that the cores stay full when the tests and coverage are left
 # alone. Sub-makes share the job slots, so the formal proofs and unit tests run
 # in parallel on the slots that the short targets give back.
-CI_TARGETS  := lint elab test formal mutants upsets-short coverage
+CI_TARGETS  ?= lint elab test formal mutants upsets-short coverage
 CI_DIR       = $(BUILD)/ci
 CI_SLOTS    ?= 8
 
