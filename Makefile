@@ -253,21 +253,26 @@ ci:
 	@mkdir -p $(CI_DIR)
 	@$(MAKE) --no-print-directory -k -j $(CI_SLOTS) $(addprefix ci-,$(CI_TARGETS)); \
 	  status=$$?; \
-	  echo; printf '%-16s %6s %8s\n' target exit seconds; \
+	  echo; printf '%-16s %6s %8s %8s\n' target exit wall_s cpu_s; \
 	  for target in $(CI_TARGETS); do \
-	    if [ -f $(CI_DIR)/$$target.status ]; then printf '%-16s %6s %8s\n' $$(cat $(CI_DIR)/$$target.status); \
-	    else printf '%-16s %6s %8s\n' $$target none -; status=1; fi; \
+	    if [ -f $(CI_DIR)/$$target.status ]; then printf '%-16s %6s %8s %8s\n' $$(cat $(CI_DIR)/$$target.status); \
+	    else printf '%-16s %6s %8s %8s\n' $$target none - -; status=1; fi; \
 	  done; \
 	  passed=$$(awk '$$2 == 0' $(CI_DIR)/*.status 2>/dev/null | wc -l); \
 	  echo "targets: $$passed passed, $$(( $(words $(CI_TARGETS)) - passed )) failed"; \
 	  exit $$status
 
+# The shell's own times builtin gives the CPU time of the whole target, so it
+# runs in this shell with its output to a file rather than in a pipe.
 ci-%:
 	@mkdir -p $(CI_DIR)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory $* $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	echo "$* $$status $$seconds" > $(CI_DIR)/$*.status; \
+	times > $(CI_DIR)/$*.times; \
+	cpu=$$(awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+	                      printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(CI_DIR)/$*.times); \
+	echo "$* $$status $$seconds $$cpu" > $(CI_DIR)/$*.status; \
 	if [ $$status -eq 0 ]; then \
 	  grep -E "[0-9]+ passed, [0-9]+ failed|^(correct|silent wrong) " $(CI_DIR)/$*.log | sed "s/^/$*: /"; \
 	  echo "PASS   $* after $$seconds s"; \
