@@ -10,14 +10,15 @@
 #   SIM_RUN        runs the program in @DIR@ with the seed @SEED@
 # SIM_RANDOM_INIT holds the options of a random initial state (@SEED@ is
 # replaced) and is added for random_init only. SIM_LABEL names the log folder.
-# The tests start in the order of TEST_TIMES, longest first, so that no long
-# test is left to run alone at the end.
+# TEST_JOBS, or else JOBS, tests run at once. They start in the order of
+# TEST_TIMES, longest first, so that no long test is left to run alone at the
+# end.
 
 set -u
 cd "$(dirname "$0")/../.."
 
 BUILD=${BUILD:-build}
-JOBS=${JOBS:-$(nproc)}
+JOBS=${TEST_JOBS:-${JOBS:-$(nproc)}}
 LABEL=${SIM_LABEL:-sim}
 LIST=${TESTS_LIST:-dv/tb/tests.list}
 FILTER=${TESTS:-}
