@@ -245,9 +245,10 @@ CI_TEST_JOBS := $(if $(filter coverage,$(CI_TARGETS)),6,8)
 
 # Coverage builds up to JOBS Verilator models at once, each compiled with JOBS
 # jobs, and a compile of the top-level model takes up to 1 GB. Its JOBS stays
-# at 4 so that the compiles fit in memory beside the other targets.
+# at 3 so that the compiles fit in memory beside the other targets, and its
+# top-level tests take TEST_JOBS from the environment.
 CI_ARGS_test         := TEST_JOBS=$(CI_TEST_JOBS) JOBS=3
-CI_ARGS_coverage     := JOBS=4
+CI_ARGS_coverage     := JOBS=3 TEST_JOBS=6
 CI_ARGS_mutants      := MUTANT_JOBS=2
 CI_ARGS_upsets-short := UPSET_JOBS=2
 
