@@ -562,42 +562,156 @@ window rules of the ingest layer are not proved.
 5. Continuous integration
 =========================
 
-CI runs the targets of the following table, in this order. The upset campaign
-of 5,000 upsets per build took about 27 of the 69 minutes of the former CI run,
-and is now run outside CI by ``make upsets``. CI runs ``make upsets-short``
-instead, the same flow with 500 upsets per build. The top-level tests are no
-longer run on Verilator in CI. ``make coverage`` runs them there with coverage
-built in, and it stays outside CI until a full run of it has passed.
+5.1 Layout
+----------
 
-==================  ===============================================================
-Target              Contents
-==================  ===============================================================
-``lint``            Verilator ``-Wall`` and slang, both builds
-``elab``            synthesis lint, latches, loops and undriven nets refused
-``test``            unit tests and top-level tests on the event-driven simulator,
-                    model cross-check, accuracy of the barrel build
-``formal``          formal proofs of section 4
-``mutants``         deliberate bugs, each to be caught by a test
-``upsets-short``    500 single-bit upsets per build
-==================  ===============================================================
+CI runs ``.ci/run`` in a fresh clone. The script installs the Debian packages
+that CI calls (``make``, ``g++``, ``git``, ``perl`` and ``coreutils``) when one
+is missing, checks that every other tool is on the path, builds a new Python
+environment with the packages of the accuracy flow and runs ``make ci``. A
+missing tool, a failed install or a failed target fails the run. The run needs
+nothing from ``HOME``.
 
-A full run of ``make ci`` has not been timed on this tree. The times measured on
-the shared machine are given in the following table. They were taken at a load
-average of 40 to 75 on 8 cores with ``JOBS=2``, except ``make formal``, which
-ran at a load average near 10.
+``make ci`` runs the targets of the following table side by side, each with a
+fixed number of jobs, and writes the log of each to ``build/ci/``. A target that
+fails prints the end of its log. At the end the wall and CPU seconds of every
+target are printed, followed by the count of passed and failed targets.
 
-==============================  ==============  ==================================================
-Run                             Time            Conditions
-==============================  ==============  ==================================================
-``make lint``                   70 s            both builds
-``make elab``                   6 s             both builds
-``make formal``                 about 4 min     six proofs, one after the other
-coverage model, barrel          14 min          one Verilator build, ``-j 2``
-coverage model, end-cap         19 min          one Verilator build, ``-j 2``
-``single_road`` under coverage  28 min          barrel model, 6.5 min of CPU time
-``single_road``, both builds    6.0 min         event-driven simulator, ``JOBS=2``
-``saturation``, both builds     4.7 min         event-driven simulator, ``JOBS=2``
-==============================  ==============  ==================================================
+==================  ========================================================  ====================
+Target              Contents                                                  Jobs
+==================  ========================================================  ====================
+``lint``            Verilator ``-Wall`` and slang, both builds                1 per build
+``elab``            synthesis lint, latches, loops and undriven nets refused  1 per build
+``test``            unit tests and top-level tests on the event-driven        6 tests at once (8
+                    simulator, model cross-check, accuracy of the barrel      without coverage),
+                    build                                                     Verilator with 3
+``formal``          formal proofs of section 4                                1 per proof
+``mutants``         deliberate bugs, each run on the test that catches it     2
+``upsets-short``    500 single-bit upsets per build                           2
+``coverage``        line, branch and cover-point coverage of section 3        3 per model build,
+                                                                              6 tests at once
+==================  ========================================================  ====================
+
+The jobs add up to more than the 8 cores while the short targets run, so that
+the cores stay busy when only the tests and coverage are left. The unit tests
+and the formal proofs are make prerequisites, and they share the 8 job slots of
+``make ci`` (``CI_SLOTS``) with the targets, so they run in parallel once the
+short targets have given their slots back. Coverage runs with ``JOBS=3``,
+which sets both how many of its Verilator models compile at once and the
+compile jobs of each. A compile job of the top-level model takes up to 1 GB,
+and more jobs beside the other targets could exhaust the 24 GB of the machine.
+Its top-level tests run six at once (``TEST_JOBS``). ``CI_TARGETS`` in the
+environment chooses the targets, for example a timing run without coverage.
+
+5.2 Test order
+--------------
+
+``dv/tb/run_tests.sh`` starts the top-level tests longest first, in the order
+of the CPU seconds in ``dv/tb/test_times.txt``, so that no long test is left
+running alone at the end. Every run writes the wall and CPU seconds of its tests
+in the same form to ``build/tb/LABEL/times.txt``, and the file of a full run of
+``make tests`` on an idle machine is to be copied to ``dv/tb/test_times.txt``.
+Lines of ``tests.list`` missing from the file start first, in the order of the
+list. No such run has been made yet, so the file is not in the repository and
+the tests start in the order of the list, which begins with the long basic
+tests. A test that runs longer than
+``TEST_TIMEOUT`` (5,400 s) fails. Under Verilator both builds of the testbench
+are compiled at the same time, because most of a Verilator build runs on one
+core.
+
+5.3 Where the time goes
+-----------------------
+
+The event-driven simulator compiles the testbench at every run. The cost of the
+compile was measured as a run that stops at time zero, against whole tests, as
+given in the following table.
+
+==========================================  =============  ==========================
+Run                                         CPU time       Load average
+==========================================  =============  ==========================
+testbench compile, either build             1.5 to 1.9 s   30 to 60
+testbench compile with the upset sites      2.8 s          60
+site table of one build (Yosys and slang)   28 s           60
+``latency``, barrel                         69 to 94 s     55 to 60
+``latency``, barrel                         125 s          about 100
+``i2c_min_timing``, either build            89 to 93 s     about 100
+==========================================  =============  ==========================
+
+The compile is about 2% of a top-level test, so sharing one compile among the
+tests would save about 4 CPU minutes over the whole list. The simulator has a
+batch mode that does this, but it reports nothing until its last run has
+finished, so it is not used. The upset campaign compiles once per chunk for the
+same reason. Running the simulator on one thread, or with its run-time checks
+off, changed the CPU time of ``latency`` by less than the spread between
+repeated runs. Note that the CPU time of a test grows with the load of the
+machine, so the figures above are upper figures.
+
+A large part of a top-level test is the bring-up before the first road. In
+``latency`` the first road is scored at cycle 299,263 of 506,960, and
+``i2c_min_timing`` runs 393,580 cycles.
+
+5.4 Times
+---------
+
+The times of the following table were measured on this tree in fresh clones,
+run as CI runs them (``.ci/run`` with an empty ``HOME``) but without coverage
+(``CI_TARGETS``). Other work held the shared 8-core machine at load averages of
+50 to 120 throughout, and the disks were busy, so the wall times are several
+times those of an idle machine and the CPU times are upper figures.
+
+==================  ================  ==========  ===============================================
+Target              Wall time         CPU time    Notes
+==================  ================  ==========  ===============================================
+``lint``            126 s, 418 s      31 s        two runs
+``elab``            33 s, 45 s        5 s         two runs
+``formal``          804 s                         six proofs side by side, all passed
+``test``            not finished      3,275 s     stopped after 121 minutes, see below
+``mutants``         not finished      465 s       stopped after 121 minutes, 13 of 30 mutants
+                                                  run, each killed
+``upsets-short``    not finished      426 s       stopped after 121 minutes, site tables made
+                                                  and checked, chunks running
+``coverage``        not run here                  its time is given with the figures of
+                                                  section 3
+==================  ================  ==========  ===============================================
+
+A full run of ``make ci`` has therefore not been timed. When the run was
+stopped, the unit tests and the model cross-check had passed, the Verilator
+build of the accuracy run was still compiling, and 24 top-level tests had
+ended. The 22 that passed are listed with their CPU times in the following
+table. Their wall times were 10 to 58 minutes. Both ``single_road`` tests were
+stopped by the time-out of 5,400 s after 211 and 205 CPU seconds, at cycle
+1,742,363 (barrel) and 1,742,715 (end-cap), after their closing note and before
+their verdict, and failed in that run for this reason alone.
+
+======================  ============  ============
+Test                    Barrel        End-cap
+======================  ============  ============
+``i2c_min_timing``      93 s          89 s
+``latency``             125 s         125 s
+``throughput``          132 s         126 s
+``random_traffic``      102 s, 91 s   110 s
+``shared_hit``          91 s          83 s
+``queue_overflow``      98 s          96 s
+``saturation``          94 s          82 s
+``reload_mid_road``     127 s         133 s
+``reset_mid_traffic``   106 s         not ended
+``random_init``         63 s          61 s
+``dr01_orbit_wrap``     74 s          77 s
+======================  ============  ============
+
+The tests took about 100 CPU seconds each under this load. At a load average
+of 55 to 60 ``latency`` took 69 to 94 CPU seconds instead of 125, so on an idle
+machine a test may take some 55 to 75% of the figures above. The 135 top-level
+tests then take some 2.1 CPU hours on an idle machine and 3.8 under this load,
+which is 15 to 28 minutes of all 8 cores for the event-driven tests alone. Coverage runs the same tests once
+more under Verilator, where ``single_road`` took 6.5 CPU minutes on the barrel
+model in an earlier run and each top-level model took 14 to 19 minutes to build
+with two jobs under load. So ``make ci`` with coverage is not expected to finish
+in half an hour on 8 cores, however the targets are laid out. A shorter bring-up in the
+testbench would cut the time of every test.
+
+The full campaign of ``make upsets`` (5,000 upsets per build) stays outside CI.
+It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
 
 6. Known failures and limits
 ============================
