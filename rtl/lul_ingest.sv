@@ -295,7 +295,10 @@ module lul_ingest #(
   hit_count_t offered_hits;
   crossing_t  offered_q;
 
-  assign offered_hits = hit_count_t'($countones(event_o.mask));
+  // A head that turns uncorrectable in the cycle of its close still counts
+  // towards the minimum, so it is added back here.
+  assign offered_hits = hit_count_t'($countones(event_o.mask)) +
+                        hit_count_t'($countones(events_o.ecc_error));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
