@@ -108,10 +108,10 @@ package lul_tb_review_tests_pkg;
 
   // Every layer is hit at every crossing and all 64 roads pass, so the road
   // builder writes out 64 candidates for every event it takes and the closed
-  // pointer falls behind by the age of a full FIFO and the wait of the second
-  // event buffer. LAPPED must stay zero at ORBIT = 2,300 and count at
-  // ORBIT = 2,100. The words are not scored, because the model closes every
-  // crossing at once.
+  // pointer falls behind by the age of a full FIFO, eight pops of 256
+  // crossings, so the threshold is an orbit of 2,056. LAPPED must stay zero at
+  // ORBIT = 2,100 and count at ORBIT = 2,000. The words are not scored, because
+  // the model closes every crossing at once.
   class test_lap_threshold extends lul_review_test;
     localparam int Orbits = 4;
 
@@ -185,8 +185,8 @@ package lul_tb_review_tests_pkg;
       // +LAP_PROBE=ORBIT runs that orbit alone, to measure the threshold
       if ($value$plusargs("LAP_PROBE=%d", probe)) phase(probe, 2);
       else begin
-        phase(2300, 0);
-        phase(2100, 1);
+        phase(2100, 0);
+        phase(2000, 1);
       end
       foreach (env.sb.words[i])
         lul_log::check(env.sb.words[i].hit_count == 32 && env.sb.words[i].flags.uncorrectable == 0,
