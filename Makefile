@@ -104,7 +104,22 @@ tests-vl:
 # never hit, or line or branch coverage of rtl/ below the target in a build.
 COVERAGE_DIR     = $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
+COVERAGE_GROUPS ?= 16
 VL_COV_FLAGS    := --coverage-line --coverage-user
+
+# Verilator writes the C++ only. A sub-make compiles it in the job slots of
+# this make, so the models and unit tests share JOBS compilers instead of
+# each starting its own JOBS.
+VL_COV_MODEL    := $(filter-out --binary,$(VL_SIM_FLAGS)) --cc --exe --main $(VL_COV_FLAGS) \
+                   --output-groups $(COVERAGE_GROUPS)
+
+# folder, top module, sources, log
+define coverage_model
+	@mkdir -p $(1)
+	$(VERILATOR) $(VL_COV_MODEL) $(3) --top-module $(2) -Mdir $(1) -o tb > $(4) 2>&1 \
+	  || (tail -40 $(4); exit 1)
+	$(MAKE) -C $(1) -f V$(2).mk >> $(4) 2>&1 || (tail -40 $(4); exit 1)
+endef
 
 .PHONY: coverage coverage-units coverage-tests coverage-report
 coverage:
@@ -117,18 +132,22 @@ coverage:
 coverage-units: $(addprefix coverage-unit-,$(UNITS))
 
 coverage-unit-%:
-	@mkdir -p $(COVERAGE_DIR)/unit/$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  -Mdir $(COVERAGE_DIR)/unit/$*/vl -o tb > $(COVERAGE_DIR)/unit/$*/vl_build.log 2>&1 \
-	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl_build.log; exit 1)
+	$(call coverage_model,$(COVERAGE_DIR)/unit/$*/vl,tb_$*,-f dv/unit/$*/files.f,$(COVERAGE_DIR)/unit/$*/vl_build.log)
 	$(COVERAGE_DIR)/unit/$*/vl/tb +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$*/coverage.dat > $(COVERAGE_DIR)/unit/$*/vl.log 2>&1 \
 	  || (tail -40 $(COVERAGE_DIR)/unit/$*/vl.log; exit 1)
 	@grep -E "passed|failed" $(COVERAGE_DIR)/unit/$*/vl.log | tail -1
 
-coverage-tests:
-	BUILD=$(COVERAGE_DIR) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
-	  SIM_BUILD="$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --timescale 1ns/1ps --top-module tb_top -Mdir @DIR@ -o tb" \
+# tb_top of one build, in the folder where run_tests.sh looks for it
+coverage-model-%:
+	$(call coverage_model,$(COVERAGE_DIR)/tb/verilator/$*,tb_top,--timescale 1ns/1ps -f dv/tb/files.f \
+	  $(if $(filter endcap,$*),+define+LUL_ENDCAP),$(COVERAGE_DIR)/tb/verilator/model_$*.log)
+
+# Both models are built before the first test, so run_tests.sh only checks
+# that each is there. Each test keeps its data summed over instances.
+coverage-tests: $(addprefix coverage-model-,$(CONFIGS))
+	BUILD=$(COVERAGE_DIR) JOBS=$(JOBS) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
+	  SIM_BUILD="bash dv/coverage/run_test.sh --built @DIR@" PYTHON=$(PYTHON) \
 	  SIM_RUN="bash dv/coverage/run_test.sh @DIR@ @SEED@" bash dv/tb/run_tests.sh
 
 # merged per build with every unit test, exclusions applied
