@@ -66,6 +66,99 @@ def return_arms(path):
     return lines
 
 
+def bracketed(text, start):
+    """Text inside the parentheses that open at or after start, and the end."""
+    opening = text.index("(", start)
+    depth = 0
+    for position in range(opening, len(text)):
+        if text[position] == "(":
+            depth += 1
+        elif text[position] == ")":
+            depth -= 1
+            if depth == 0:
+                return text[opening + 1:position], position + 1
+    raise ValueError("unbalanced parentheses")
+
+
+def terms(expression, nets):
+    """Operands of a top-level ||, nets replaced by their assignment."""
+    expression = " ".join(expression.split())
+    while expression.startswith("(") and bracketed(expression, 0)[1] == len(expression):
+        expression = expression[1:-1].strip()
+    if expression in nets:
+        return terms(nets[expression], {})
+    parts = []
+    depth = 0
+    last = 0
+    for position, char in enumerate(expression):
+        depth += char in "([{"
+        depth -= char in ")]}"
+        if depth == 0 and expression.startswith("||", position):
+            parts.append(expression[last:position])
+            last = position + 2
+    parts.append(expression[last:])
+    found = set()
+    for part in parts:
+        part = part.strip()
+        found |= terms(part, {}) if part != expression else {part}
+    return found
+
+
+def gated_holds(path):
+    """Implied else of an always_ff whose if chain is the enable of its own
+    clock gate, as ("else", line of the last if)."""
+    text = Path(path).read_text()
+    starts = [0]
+    for line in text.splitlines(keepends=True):
+        starts.append(starts[-1] + len(line))
+
+    def line_of(offset):
+        return next(number for number, start in enumerate(starts) if start > offset)
+
+    nets = {}
+    for match in re.finditer(r"\bassign\s+(\w+)\s*=\s*([^;]+);", text):
+        nets[match.group(1)] = match.group(2)
+    gates = {}
+    for match in re.finditer(r"\blul_clock_gate\b[^;]*?\.enable_i\s*(?=\()", text, re.S):
+        enable, after = bracketed(text, match.end())
+        clock = re.search(r"\.clk_o\s*\(\s*([^)]+?)\s*\)", text[after:])
+        gates[" ".join(clock.group(1).split())] = (terms(enable, {}), terms(enable, nets))
+
+    lines = set()
+    for match in re.finditer(r"always_ff\s*@\(\s*posedge\s+([\w\[\]]+)[^)]*\)\s*(begin\b)?", text):
+        clock = match.group(1)
+        if clock not in gates:
+            continue
+        # the if chain at the top of the block, with the line of each if
+        position = match.end()
+        conditions = set()
+        expanded = set()
+        last_if = None
+        chain = re.compile(r"\s*(end\s+)?(else\s+)?if\s*(?=\()")
+        while True:
+            step = chain.match(text, position)
+            if not step or (last_if is not None and not step.group(2)):
+                break
+            condition, position = bracketed(text, step.end())
+            conditions |= terms(condition, {})
+            expanded |= terms(condition, nets)
+            last_if = line_of(step.end())
+            # skip the arm, a begin ... end or one statement
+            arm = re.match(r"\s*begin\b", text[position:])
+            if arm:
+                depth = 0
+                for token in re.finditer(r"\b(begin|end)\b", text[position:]):
+                    depth += 1 if token.group(1) == "begin" else -1
+                    if depth == 0:
+                        position += token.start()
+                        break
+            else:
+                position = text.index(";", position) + 1
+        if last_if is not None and (conditions in gates[clock] or expanded == gates[clock][1]):
+            lines.add(("else", last_if))
+    return lines
+
+
 def parse_lines(text):
     lines = set()
     for part in text.split(","):
@@ -94,6 +187,8 @@ def excluded_lines(rules, filename, cache):
                 continue
             if which == "*":
                 lines.add("*")
+            elif which == "gated-hold":
+                lines |= gated_holds(filename)
             elif which == "if-return":
                 lines |= {("if", number) for number in return_arms(filename)}
             elif which.startswith("function:"):
@@ -156,6 +251,8 @@ def measure(points, rules):
                 seen[number] = seen.get(number, 0) or count
         if kind == "branch":
             if int(line) in skip or (comment == "if" and ("if", int(line)) in skip):
+                continue
+            if comment == "else" and not span and ("else", int(line)) in skip:
                 continue
             seen = files[filename]["branch"]
             key = (int(line), column, comment)
