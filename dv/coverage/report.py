@@ -104,10 +104,9 @@ def terms(expression, nets):
     return found
 
 
-def gated_holds(path):
-    """Implied else of an always_ff whose if chain is the enable of its own
-    clock gate, as ("else", line of the last if)."""
-    text = Path(path).read_text()
+def if_chains(text):
+    """The if chain at the top of every always_ff: clock, conditions as
+    written and with nets replaced, text of the chain, line of its last if."""
     starts = [0]
     for line in text.splitlines(keepends=True):
         starts.append(starts[-1] + len(line))
@@ -118,23 +117,13 @@ def gated_holds(path):
     nets = {}
     for match in re.finditer(r"\bassign\s+(\w+)\s*=\s*([^;]+);", text):
         nets[match.group(1)] = match.group(2)
-    gates = {}
-    for match in re.finditer(r"\blul_clock_gate\b[^;]*?\.enable_i\s*(?=\()", text, re.S):
-        enable, after = bracketed(text, match.end())
-        clock = re.search(r"\.clk_o\s*\(\s*([^)]+?)\s*\)", text[after:])
-        gates[" ".join(clock.group(1).split())] = (terms(enable, {}), terms(enable, nets))
 
-    lines = set()
+    chain = re.compile(r"\s*(end\s+)?(else\s+)?if\s*(?=\()")
     for match in re.finditer(r"always_ff\s*@\(\s*posedge\s+([\w\[\]]+)[^)]*\)\s*(begin\b)?", text):
-        clock = match.group(1)
-        if clock not in gates:
-            continue
-        # the if chain at the top of the block, with the line of each if
         position = match.end()
         conditions = set()
         expanded = set()
         last_if = None
-        chain = re.compile(r"\s*(end\s+)?(else\s+)?if\s*(?=\()")
         while True:
             step = chain.match(text, position)
             if not step or (last_if is not None and not step.group(2)):
@@ -144,8 +133,7 @@ def gated_holds(path):
             expanded |= terms(condition, nets)
             last_if = line_of(step.end())
             # skip the arm, a begin ... end or one statement
-            arm = re.match(r"\s*begin\b", text[position:])
-            if arm:
+            if re.match(r"\s*begin\b", text[position:]):
                 depth = 0
                 for token in re.finditer(r"\b(begin|end)\b", text[position:]):
                     depth += 1 if token.group(1) == "begin" else -1
@@ -154,8 +142,60 @@ def gated_holds(path):
                         break
             else:
                 position = text.index(";", position) + 1
-        if last_if is not None and (conditions in gates[clock] or expanded == gates[clock][1]):
+        if last_if is not None:
+            yield match.group(1), conditions, expanded, text[match.end():position], last_if
+
+
+def gated_holds(path):
+    """Implied else of an always_ff whose if chain is the enable of its own
+    clock gate, as ("else", line of the last if)."""
+    text = Path(path).read_text()
+    nets = {}
+    for match in re.finditer(r"\bassign\s+(\w+)\s*=\s*([^;]+);", text):
+        nets[match.group(1)] = match.group(2)
+    gates = {}
+    for match in re.finditer(r"\blul_clock_gate\b[^;]*?\.enable_i\s*(?=\()", text, re.S):
+        enable, after = bracketed(text, match.end())
+        clock = re.search(r"\.clk_o\s*\(\s*([^)]+?)\s*\)", text[after:])
+        gates[" ".join(clock.group(1).split())] = (terms(enable, {}), terms(enable, nets))
+
+    lines = set()
+    for clock, conditions, expanded, _, last_if in if_chains(text):
+        if clock in gates and (conditions in gates[clock] or expanded == gates[clock][1]):
             lines.add(("else", last_if))
+    return lines
+
+
+def register_holds(path, names):
+    """Implied else of the if chain of every always_ff that writes one of the
+    named registers."""
+    text = Path(path).read_text()
+    lines = set()
+    for _, _, _, body, last_if in if_chains(text):
+        if any(re.search(rf"\b{re.escape(name)}\s*(\[[^\]]*\]\s*)*<=", body) for name in names):
+            lines.add(("else", last_if))
+    return lines
+
+
+def guards(path, names):
+    """Else arm of an if or of a conditional operator whose condition
+    compares a named index against a bound (NAME < ...)."""
+    text = Path(path).read_text()
+
+    def line_of(offset):
+        return text.count("\n", 0, offset) + 1
+
+    lines = set()
+    for name in names:
+        for match in re.finditer(rf"(?<![\w.]){re.escape(name)}\s*<(?!=)", text):
+            statement = max(text.rfind(";", 0, match.start()), text.rfind("begin", 0, match.start()))
+            opening = list(re.finditer(r"\bif\s*\(", text[statement:match.start()]))
+            if opening:
+                lines.add(("else", line_of(statement + opening[-1].start())))
+            else:
+                question = text.find("?", match.end(), text.find(";", match.end()))
+                if question >= 0:
+                    lines.add(("cond_else", line_of(question)))
     return lines
 
 
@@ -189,6 +229,10 @@ def excluded_lines(rules, filename, cache):
                 lines.add("*")
             elif which == "gated-hold":
                 lines |= gated_holds(filename)
+            elif which.startswith("guard:"):
+                lines |= guards(filename, which.split(":", 1)[1].split(","))
+            elif which.startswith("hold:"):
+                lines |= register_holds(filename, which.split(":", 1)[1].split(","))
             elif which == "if-return":
                 lines |= {("if", number) for number in return_arms(filename)}
             elif which.startswith("function:"):
@@ -253,6 +297,8 @@ def measure(points, rules):
             if int(line) in skip or (comment == "if" and ("if", int(line)) in skip):
                 continue
             if comment == "else" and not span and ("else", int(line)) in skip:
+                continue
+            if comment == "cond_else" and ("cond_else", int(line)) in skip:
                 continue
             seen = files[filename]["branch"]
             key = (int(line), column, comment)
