@@ -179,7 +179,7 @@ def register_holds(path, names):
 
 def guards(path, names):
     """Else arm of an if or of a conditional operator whose condition
-    compares a named index against a bound (NAME < ...)."""
+    compares a name with a bound (NAME < ... or NAME > ...)."""
     text = Path(path).read_text()
 
     def line_of(offset):
@@ -187,7 +187,7 @@ def guards(path, names):
 
     lines = set()
     for name in names:
-        for match in re.finditer(rf"(?<![\w.]){re.escape(name)}\s*<(?!=)", text):
+        for match in re.finditer(rf"(?<![\w.]){re.escape(name)}\s*[<>](?![=<>])", text):
             statement = max(text.rfind(";", 0, match.start()), text.rfind("begin", 0, match.start()))
             opening = list(re.finditer(r"\bif\s*\(", text[statement:match.start()]))
             if opening:
