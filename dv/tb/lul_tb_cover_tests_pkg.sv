@@ -46,6 +46,73 @@ package lul_tb_cover_tests_pkg;
   endclass
 
   // ==========================================================================
+  // min_hits_upset
+  // ==========================================================================
+
+  // An upset clears MIN_HITS (8 to 0). While its parity fails, max(MIN_HITS, 1)
+  // is one layer, so short roads give words, each with config_error. Written
+  // again, MIN_HITS is 8 and a short road gives no word.
+  class test_min_hits_upset extends lul_fault_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // bit 3 of MIN_HITS in the guarded configuration of the register file,
+    // whose fields are alarm mask, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC, SCRUB
+    localparam int MinHitsBit = 8 + 16 + CrossingWidth + 3 + CountWidth + 3;
+
+    function void use_min_hits(int min_hits);
+      lul_model road_table = env.table_copy();
+      road_table.set_config(threshold, min_hits, 0);
+      env.view           = new(road_table, env.view.enable);
+      env.align.min_hits = min_hits;
+    endfunction
+
+    task automatic body();
+      byte unsigned value;
+      int unsigned  rises;
+      int           first;
+      longint       at;
+
+      start_up();
+      one_road(road_a);
+
+      env.sb.config_state = 2;
+      arm(0, FtConfig, FmNow, 0, 0, MinHitsBit);
+      wait_applied(0, 4, "MIN_HITS upset");
+      disarm(0);
+      use_min_hits(0);
+      env.wait_cycles(8);
+      env.sb.config_state = 1;
+      env.read_reg(RegMinHits, value);
+      lul_log::check(value == 8'd0, $sformatf("MIN_HITS reads %0d after the upset, expected 0",
+                                              value));
+
+      one_road(road_a, 3);
+      one_road(road_b, 1);
+      one_road(road_a, 1);
+      check_status_bit(StConfigError, 1'b1, "CONFIG_ERROR");
+
+      env.sb.config_state = 2;
+      env.write_reg(RegMinHits, 8'd8);
+      use_min_hits(8);
+      env.wait_cycles(40);
+      env.sb.config_state = 0;
+      first = env.sb.words.size();
+      send_road(road_a, 3, 3, 0, at);
+      env.drain(3000);
+      lul_log::check(env.sb.words.size() == first, $sformatf(
+                     "%0d words for a 3-layer road with MIN_HITS = 8", env.sb.words.size() - first));
+      one_road(road_b);
+
+      env.read_counter(RegConfigParity, rises);
+      lul_log::check(rises == 1, $sformatf("CONFIG_PARITY %0d, expected 1", rises));
+      env.expect_count("CONFIG_PARITY", 1, 1);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -54,6 +121,10 @@ package lul_tb_cover_tests_pkg;
       case (name)
         "third_pass_beside_issue": begin
           test_third_pass_beside_issue test = new(env);
+          return test;
+        end
+        "min_hits_upset": begin
+          test_min_hits_upset test = new(env);
           return test;
         end
         default: return null;
