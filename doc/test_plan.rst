@@ -107,6 +107,16 @@ Test                             Checks
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
 ===============================  ======================================================================
 
+The tests written for code that no other test reaches (section 3.3) are listed
+in the following table.
+
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``min_hits_upset``               roads of one and three layers give words with config_error while an
+                                 upset MIN_HITS of zero fails its parity, and none once it is written
+===============================  ======================================================================
+
 1.2 Unit tests
 --------------
 
@@ -189,138 +199,249 @@ refused_shadow_bank            a host write to the shadow bank refused
 The tests that hit each point are written by ``make coverage`` to
 ``build/coverage/cover_points.txt``.
 
+2.1 Results
+-----------
+
+The hits of every point in the runs of section 3.2 are given in the following
+table. A point that those runs had not hit yet is given with the tests that hit
+it in an earlier run of 20 barrel and 3 end-cap tests on the event-driven
+simulator.
+
+=============================  =======  =======  ================================================================
+Point                          Barrel   End-cap  Hit in the coverage run by
+=============================  =======  =======  ================================================================
+shared_hit                     136      136      ``double_fault_head``, ``double_fault_step``, ``road_write_during_writeout``
+third_pass_upset               1        1        ``upset_third_pass``
+reload_mid_road                0        0        not yet, earlier run: ``bank_overwrite_after_check``
+pool_overflow                  4        4        ``double_fault_head``, ``double_fault_step``
+cell_saturated                 991      892      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+third_pass_beside_issue        0        0        not yet, earlier run: ``third_pass_beside_issue``
+retire_held                    3911     3747     ``upset_output_queue``
+port_stall                     6307     6143     ``upset_output_queue``
+flag_corrected                 3        2        ``upset_output_queue``, ``upset_third_pass``
+flag_uncorrectable             2        3        ``double_fault_head``, ``double_fault_step``, ``upset_third_pass``
+flag_param_error               0        0        not yet, earlier run: ``dr04_param_double``
+flag_input_error               3        3        ``dr03_buffers``, ``upset_queue``
+flag_loss                      4        4        ``double_fault_head``, ``double_fault_step``, ``dr03_buffers`` and 1 more
+flag_config_error              9        6        ``config_parity_register``, ``config_parity_road``, ``min_hits_upset``
+flag_bank                      318      274      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+flag_decision                  150      175      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+drop_late                      0        0        not yet, earlier run: ``counters_hits``
+drop_order                     0        0        not yet, earlier run: ``counters_hits``
+drop_overflow                  0        0        not yet, earlier run: ``counters_overflow``, ``dr06_port_max``
+drop_discard                   0        0        not yet, earlier run: ``counters_lapped``
+drop_flush                     0        0        not yet, earlier run: ``bunch_reset_out_of_phase``, ``counters_hits``
+drop_fifo_ecc                  0        0        not yet, nor in the earlier run
+drop_lapped                    0        0        not yet, earlier run: ``counters_lapped``
+drop_cand_overflow             4        4        ``double_fault_head``, ``double_fault_step``
+drop_event_parity              2        2        ``dr03_buffers``, ``upset_event``
+bunch_reset_at_wrap            0        0        not yet, earlier run: ``dr01_orbit_wrap``
+bunch_reset_away_from_wrap     14       12       ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+refused_write                  0        0        not yet, earlier run: ``bank_overwrite_after_check``, ``single_road``
+refused_shadow_bank            0        0        not yet, earlier run: ``bank_overwrite_after_check``
+=============================  =======  =======  ================================================================
+
 3. Line and branch coverage
 ===========================
 
 ``make coverage`` runs every unit test and every line of ``dv/tb/tests.list``
-under Verilator with line and branch coverage. Each model is built once, and
-the tests run ``JOBS`` at a time. The data of each build's top-level tests is
-merged with that of all unit tests, and the lines and branches of ``rtl/`` are
-counted per build. A line is covered when any instance ran it. A branch is an
-arm of an ``if`` or ``case``, counted over all instances. The target is 90% of
-lines and 90% of branches in each build, and the run fails below it.
+under Verilator with line and branch coverage. The two top-level models (one per
+build) and the seven unit models are each built once. They are verilated side by
+side, and their C++ is compiled by sub-makes that share the ``JOBS`` slots of
+the run. The top-level tests start when both top-level models are built and run
+``JOBS`` at a time, while the unit models are still compiled and run. Each test
+writes its own data file, which ``dv/coverage/compact.py`` sums over instances
+and parameter sets before it is kept (about 300 kB per test).
+
+The data of each build's top-level tests is merged with that of all unit tests,
+and the lines and branches of ``rtl/`` are counted per build. A line is covered
+when any instance ran it. A branch is an arm of an ``if``, a ``case`` or a
+conditional operator, counted over all instances. The target is 90% of lines and
+90% of branches in each build. The run fails below it, on a failed test and on a
+cover point never hit.
+
+A test that fails stops before Verilator writes its data, so a test listed as
+``known`` adds nothing to the figures of its build.
+
+The outputs are written to ``build/coverage/``, as given in the following table.
+
+==============================  ==============================================================
+File                            Contents
+==============================  ==============================================================
+``report.txt``                  lines and branches per file and build, the lines and arms not
+                                reached, and the exclusions applied
+``cover_points.txt``            hits of every cover point per build, with the tests that hit it
+``annotated/BUILD/``            sources with the count of every point, ``%000000`` where no
+                                test reached it
+``BUILD.dat``                   merged data of one build
+``runs.log``                    builds and test results
+==============================  ==============================================================
 
 3.1 Exclusions
 --------------
 
 The exclusions are listed with their reasons in ``dv/coverage/exclude.txt`` and
-applied by the report script, which also prints them with the figures. They are
-given in the following table.
+applied by the report script, which also prints them with the figures. Each line
+holds a file pattern, a selector and the reason. The selectors name code by its
+construct, so they follow the RTL as it changes, and only the last form uses line
+numbers. They are given in the following table.
 
-============================  ===================================  ==========================================================
-Files                         Lines                                Reason
-============================  ===================================  ==========================================================
-``rtl/*.sv``                  under ``ifndef SYNTHESIS``           assertions and their helper logic, absent from the
-                                                                   synthesized design
-``rtl/lul_barrel.sv``,        all                                  build wrappers, the testbench instantiates ``lul_top``
-``rtl/lul_endcap.sv``                                              directly
-``rtl/prim/lul_row_sum.sv``   ``rows_at``, ``tree_levels``         constant functions, run only at elaboration
-``rtl/lul_activation.sv``     ``cell_constant``,                   constant functions, run only at elaboration
+======================  =====================================================================
+Selector                Points left out
+======================  =====================================================================
+``*``                   every point of the file
+``ifndef:MACRO``        lines between ```ifndef MACRO`` and its ```else`` or ```endif``
+``function:A,B``        lines from ``function ... A(`` to its ``endfunction``
+``if-return``           the ``if`` arm of a line ``if (...) return ...;``
+``gated-hold``          the implied ``else`` of an ``always_ff`` clocked by the output of a
+                        ``lul_clock_gate`` whose enable, split at its top-level ``||`` and
+                        with a net replaced by its ``assign``, holds the same terms as the
+                        conditions of the block's leading ``if`` chain
+``hold:A,B``            the implied ``else`` of the leading ``if`` chain of every
+                        ``always_ff`` that assigns ``A`` or ``B``
+``guard:A,B``           the ``else`` arm of an ``if`` or of a conditional operator whose
+                        condition compares ``A`` or ``B`` with ``<`` or ``>``
+``N`` or ``N-M``        the given lines
+======================  =====================================================================
+
+The exclusions in use are given in the following table.
+
+============================  ======================================  ==========================================================
+Files                         Selector                                Reason
+============================  ======================================  ==========================================================
+``rtl/*.sv``                  ``ifndef:SYNTHESIS``                    assertions and their helper logic, absent from the
+                                                                      synthesized design
+``rtl/lul_barrel.sv``,        ``*``                                   build wrappers, the testbench instantiates ``lul_top``
+``rtl/lul_endcap.sv``                                                 directly
+``rtl/prim/lul_row_sum.sv``   ``function:rows_at,tree_levels``        constant functions, run only at elaboration
+``rtl/lul_activation.sv``     ``function:cell_constant,``             constant functions, run only at elaboration
                               ``hidden_constant``
-``rtl/*.sv``                  the ``if`` arm of                    Verilator 5.052 never counts this arm, the ``else`` arm
-                              ``if (...) return`` in a function    is kept
-``rtl/lul_fault_manager.sv``  ``buffer_of``, ``latest_buffer``     choice on the number of copies, one arm per build
-``rtl/lul_sequencer.sv``      ``pass_rotation``                    choice on the number of copies, one arm per build
-============================  ===================================  ==========================================================
+``rtl/*.sv``                  ``if-return``                           Verilator 5.052 never counts this arm, the ``else`` arm
+                                                                      is kept
+``rtl/lul_fault_manager.sv``  ``function:buffer_of,latest_buffer``    choice on the number of copies, one arm per build
+``rtl/lul_sequencer.sv``      ``function:pass_rotation``              choice on the number of copies, one arm per build
+``rtl/*.sv``                  ``gated-hold``                          the arm runs only on a clock edge that the gate's
+                                                                      enable did not ask for, which takes an upset of the
+                                                                      gate latch
+``rtl/lul_mac_array.sv``      ``hold:busy_q``                         the same for the gate of the MAC array in ``lul_top``,
+                                                                      which opens on an issue, ``busy_q`` or reset
+``rtl/lul_param_store.sv``    ``guard:port_word,``                    word index guards, the register file passes window
+                              ``scrub_q.read_word``                   bytes below 464 only, and the check and the scrubber
+                                                                      count words 0 to 57 only
+``rtl/prim/lul_row_sum.sv``   ``guard:Rows``                          every row sum of the design has more than one row
+============================  ======================================  ==========================================================
 
 Note that the ``if``-``return`` rule rests on a small module run under Verilator
 5.052, in which such an arm taken five times was counted zero times while its
-``else``                         arm was counted correctly. The last two rules leave out the whole
-function, so the third-pass arm of ``buffer_of`` is not counted either.
+``else`` arm was counted correctly. The two function rules on the number of
+copies leave out the whole function, so the third-pass arm of ``buffer_of`` is
+not counted either.
+
+The ``gated-hold`` rule leaves out 15 arms in nine files on this tree, listed in
+the following table. The tests ``gate_latch_upset`` and ``tmr_gate_upset`` flip
+gate latches and reach some of these arms, but the arms are left out whatever
+the tests reach, because they exist for upsets alone.
+
+=============================  =================================================================
+File                           Registers whose hold arm is left out
+=============================  =================================================================
+``lul_activation.sv``          cell digits, result stage
+``lul_candidate_queue.sv``     candidate headers
+``lul_i2c_target.sv``          SDA driver state
+``lul_ingest_layer.sv``        store entries, head register
+``lul_mac_array.sv``           multiply stage, lane inputs, sum stage, output stage
+``lul_output.sv``              output queue entries
+``lul_regfile.sv``             unit status copy, guarded configuration
+``prim/lul_fifo.sv``           FIFO entries
+``prim/lul_tmr_reg.sv``        each TMR copy (load, refresh and reset are the gate's terms)
+=============================  =================================================================
 
 3.2 Results
 -----------
 
-``make coverage JOBS=2`` was started on the shared machine at a load average of
-40 to 75 and had not finished when these figures were taken. The two top-level
-models took 14 and 19 minutes to build, and ``single_road`` ran for 28 minutes
-under coverage. The figures below were written by ``make coverage-report`` from
-the data then on disk: the top-level tests ``i2c_min_timing`` and
-``single_road``                  of each build, and the unit tests ``datapath``, ``i2c``,
-``param``                        and ``prim``. The unit tests ``engine`` and ``ingest`` do not build
-(section 6). They are a lower bound for the full suite, which has not been
-measured.
+A full run of ``make coverage`` has not been completed. On this tree the models
+were built and the tests run piecewise with the commands of the target (the
+model rule, ``run_test.sh`` and ``run_tests.sh``), on the shared 8-core machine at
+a load average of 75 to 140. The fault, review and slow-control tests were run
+first, because they reach the rarest code. The figures in the following table
+were written by the report script from the data on disk when this section was
+written, with the exclusions of section 3.1. They are a lower bound for the
+full suite.
 
-===========  ======================  ======================  ==========
-Build        Lines                   Branches                Target
-===========  ======================  ======================  ==========
-Barrel       1,451 of 1,487 (97.6%)  551 of 594 (92.8%)      90%, 90%
-End-cap      1,464 of 1,500 (97.6%)  565 of 603 (93.7%)      90%, 90%
-===========  ======================  ======================  ==========
+=======  ==============  ======================  ==================  ================
+Build    Top-level runs  Lines                   Branches            Cover points hit
+=======  ==============  ======================  ==================  ================
+Barrel   15              1,513 of 1,530 (98.9%)  584 of 599 (97.5%)  16 of 29
+End-cap  12              1,513 of 1,530 (98.9%)  583 of 599 (97.3%)  16 of 29
+=======  ==============  ======================  ==================  ================
 
-The lines and arms not reached by that part of the suite, in both builds, are
-listed in the following table. The fault and slow-control tests, which had not
-run, reach some of them.
+The runs were those of ``upset_third_pass``, ``double_fault_step``,
+``double_fault_head``, ``dr03_buffers``, ``upset_fifo_head``,
+``config_parity_road``, ``config_parity_register``,
+``road_write_during_writeout``, ``upset_event``, ``upset_queue`` and
+``upset_output_queue`` on both builds, ``upset_tmr``, ``tmr_gate_upset``,
+``i2c_min_timing`` and ``min_hits_upset`` on the barrel build and
+``gate_latch_upset`` on the end-cap build. ``min_hits_upset`` ran on a second
+barrel model built after the test was added, from the same RTL. The data of the
+unit tests ``datapath``, ``engine``, ``i2c`` and ``prim`` is merged into both
+builds. The unit models ``ingest``, ``param`` and ``road`` had not finished
+compiling.
 
-================================  ==============================================================
-File                              Not reached
-================================  ==============================================================
-``lul_activation.sv``             the implied ``else`` of the valid register (line 240)
-``lul_mac_array.sv``              the implied ``else`` of the valid and busy registers (lines
-                                  182, 204, 256, 325, 356)
-``lul_fault_manager.sv``          lines 146, 263 to 266, 295
-``lul_ingest_layer.sv``           lines 120, 127, 226 to 235, 292 and 293
-``lul_param_store.sv``            arms at lines 270 and 321
-``lul_road_builder.sv``           lines 340, 379, 380, 437, 486, 732, 763, 764, 771, 772
-``lul_sequencer.sv``              lines 194 to 197, arm at line 315
-``lul_sequencer_slot.sv``         lines 479 to 490, 549, arms at lines 356, 401, 406, 409, 438
-``lul_i2c_target.sv``             arm at line 329
-``prim/lul_row_sum.sv``           ``else`` of ``(Rows > 1)`` at line 88, constant per instance
-``prim/lul_tmr_reg.sv``           arm at line 56
-================================  ==============================================================
-
-The registers of the MAC array and the activation unit are clocked through
-their own clock gates, so the implied ``else`` of a condition that equals the
-gate enable may be unreachable. This has not been shown, and those arms are not
-excluded.
-
-The cover points were also read from the logs of the event-driven simulator,
-which ran 20 of the top-level tests on the barrel build and ``single_road``,
-``saturation``                   and ``third_pass_beside_issue`` on the end-cap build, all
-passing. The points hit there, with the tests that hit them, are given in the
+Every top-level run under coverage took 2,900 cycles per second of CPU time on
+the barrel model and 3,200 on the end-cap model. The runs of this session
+averaged 560,000 cycles, about half of them the parameter load over I2C, so
+the 138 runs of ``tests.list`` need about 7.5 hours of CPU time, to which the
+unit tests and the model builds add. On 8 free cores
+``make coverage`` would take about an hour, and with ``JOBS=4`` about two
+hours. It does not fit in half an hour beside the other CI targets without
+shorter runs, for example a parameter load through a testbench hook in
+coverage runs only, which was not made. The measured steps are given in the
 following table.
 
-=============================  ================================================================
-Point                          Hit by
-=============================  ================================================================
-shared_hit                     ``shared_hit``, ``bunch_reset_out_of_phase``, ``queue_overflow`` and 1 more
-third_pass_upset               ``upset_third_pass``
-reload_mid_road                ``bank_overwrite_after_check``
-pool_overflow                  ``counters_lapped``, ``counters_overflow``, ``dr06_port_max`` and 1 more
-cell_saturated                 ``bank_overwrite_after_check``, ``bunch_reset_out_of_phase``, ``config_parity_road`` and 15 more
-third_pass_beside_issue        ``third_pass_beside_issue``
-retire_held                    ``bank_overwrite_after_check``
-port_stall                     ``bank_overwrite_after_check``, ``counters_lapped``, ``counters_overflow`` and 2 more
-flag_corrected                 ``third_pass_beside_issue``, ``upset_mac``, ``upset_third_pass``
-flag_uncorrectable             not hit in these runs
-flag_param_error               ``dr04_param_double``
-flag_input_error               ``upset_queue``
-flag_loss                      ``bunch_reset_out_of_phase``, ``counters_hits``, ``counters_lapped`` and 4 more
-flag_config_error              ``config_parity_road``
-flag_bank                      ``bank_overwrite_after_check``, ``bunch_reset_out_of_phase``, ``config_parity_road`` and 17 more
-flag_decision                  ``bank_overwrite_after_check``, ``bunch_reset_out_of_phase``, ``config_parity_road`` and 15 more
-drop_late                      ``counters_hits``
-drop_order                     ``counters_hits``
-drop_overflow                  ``counters_overflow``, ``dr06_port_max``
-drop_discard                   ``counters_lapped``
-drop_flush                     ``bunch_reset_out_of_phase``, ``counters_hits``
-drop_fifo_ecc                  not hit in these runs
-drop_lapped                    ``counters_lapped``
-drop_cand_overflow             ``counters_lapped``, ``counters_overflow``, ``dr06_port_max`` and 1 more
-drop_event_parity              ``upset_event``
-bunch_reset_at_wrap            ``dr01_orbit_wrap``
-bunch_reset_away_from_wrap     ``bank_overwrite_after_check``, ``bunch_reset_out_of_phase``, ``config_parity_road`` and 17 more
-refused_write                  ``bank_overwrite_after_check``, ``single_road``
-refused_shadow_bank            ``bank_overwrite_after_check``
-=============================  ================================================================
+==============================  ==============  ==============  ==========================================
+Step                            CPU time        Wall time       Conditions
+==============================  ==============  ==============  ==========================================
+``tb_top`` verilated            28 s            2.9 min         one build, load average about 100
+``tb_top`` model compiled       not measured    31.5 min        one build, ``JOBS=2``, load average 80 to 90
+``i2c_min_timing`` (barrel)     143 s           5.3 min         394,000 cycles
+``double_fault_step`` (barrel)  212 s           about 30 min    617,000 cycles, three runs at once
+``min_hits_upset`` (barrel)     164 s           6.2 min         526,000 cycles, alone
+==============================  ==============  ==============  ==========================================
 
-The points flag_uncorrectable and drop_fifo_ecc were not hit because the tests
-meant for them (``double_fault_step``, ``double_fault_head``, ``upset_fifo_head``
-and ``dr03_buffers``) were not among those run. Note that the test
-``reload_mid_road``              does not hit the point reload_mid_road: no slot is busy in
-the cycle of its reload request. The point is hit by
-``bank_overwrite_after_check``, whose roads hold their slots while the port is
-stalled.
+3.3 Code not reached
+--------------------
+
+The lines and arms of ``rtl/`` that no run of section 3.2 reached are listed by
+unit in the following table, with what was done about each. A later test is a
+test of ``tests.list`` that had not run under coverage and whose stimulus is
+meant to reach the code, which has therefore not been shown. The three arms
+marked "neither" are left in the figures.
+
+========================  ============================================  ========  ============================================================
+File                      Code                                          Build     Status
+========================  ============================================  ========  ============================================================
+``lul_i2c_target.sv``     ``StateReadAck`` with neither SCL edge        both      neither: in that state the engine gate opens only on an SCL
+                                                                                  edge, START or STOP, because the read answer came eight SCL
+                                                                                  bits earlier
+``lul_i2c_target.sv``     SDA driver waiting for a register answer      both      neither: the register file answers in fewer than 8 cycles,
+                          after its 8-cycle hold                                  so the driver never waits
+``lul_ingest_layer.sv``   head taken from the store while N moves       both      later test ``dr02_closing_hit``, unit test ``ingest``
+``lul_ingest_layer.sv``   newest crossing held on a refused hit         both      later test ``counters_hits``
+``lul_param_store.sv``    scrubber write-back                           both      later tests ``upset_param_scrub``, ``scrub_host_write``
+``lul_param_store.sv``    scrubber timer held during a stall            both      later test ``scrub_host_write``
+``lul_param_store.sv``    scrubber write-back of a single-bit error     both      later test ``upset_param_scrub``
+``lul_param_store.sv``    corrected word of the scrubber                both      later test ``upset_param_scrub``
+``lul_param_store.sv``    scrubber write-back enable                    both      later test ``upset_param_scrub``
+``lul_param_store.sv``    CRC held on a refused reload                  both      later test ``reg_sweep``
+``lul_param_store.sv``    parameter error pulses                        both      later tests ``param_faults``, ``dr04_param_double``
+``lul_road_builder.sv``   reset of the road-table entries               both      later test ``reset_mid_traffic``, unit test ``road``
+``lul_road_builder.sv``   MIN_HITS of zero taken as one                 end-cap   new test ``min_hits_upset``, reached on the barrel build,
+                                                                                  not run under coverage on this one
+``lul_road_builder.sv``   header parity forced wrong after an event-    both      neither: it takes an event-buffer upset after the scan, and
+                          buffer error in the write-out                           the fields of the words written after it then depend on the
+                                                                                  upset bit, which no rule of the specification gives
+``lul_road_builder.sv``   reset of the write-out registers              both      later test ``reset_mid_traffic``, unit test ``road``
+========================  ============================================  ========  ============================================================
 
 4. Formal proofs
 ================
@@ -609,3 +730,11 @@ coverage model, end-cap         19 min          one Verilator build, ``-j 2``
   line run by one datapath copy covers the same line of the other copy.
 - Exclusions that name functions follow the source by name, but a change of
   the ``if``-``return`` form or of a function name changes what is left out.
+  The ``gated-hold`` rule compares the enable and the conditions as text, so a
+  gate enable rewritten into an equivalent form stops matching and its arm is
+  counted again.
+- A test that stops on an error writes no coverage data, so the ``known``
+  runs (``gate_latch_upset`` on the barrel build, ``lap_threshold`` on both)
+  add nothing to the figures.
+- ``make coverage`` needs about 8 hours of CPU time (section 3.2) and is not
+  in CI. No full run of it has completed.
