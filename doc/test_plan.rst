@@ -210,22 +210,22 @@ simulator.
 =============================  =======  =======  ================================================================
 Point                          Barrel   End-cap  Hit in the coverage run by
 =============================  =======  =======  ================================================================
-shared_hit                     136      136      ``double_fault_head``, ``double_fault_step``, ``road_write_during_writeout``
-third_pass_upset               1        1        ``upset_third_pass``
+shared_hit                     776      776      ``double_fault_head``, ``double_fault_step``, ``gate_enable_upset`` and 1 more
+third_pass_upset               29       34       ``upset_lane_register``, ``upset_third_pass``
 reload_mid_road                0        0        not yet, earlier run: ``bank_overwrite_after_check``
 pool_overflow                  4        4        ``double_fault_head``, ``double_fault_step``
-cell_saturated                 991      892      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+cell_saturated                 1128     1497     ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
 third_pass_beside_issue        0        0        not yet, earlier run: ``third_pass_beside_issue``
 retire_held                    3911     3747     ``upset_output_queue``
 port_stall                     6307     6143     ``upset_output_queue``
-flag_corrected                 3        2        ``upset_output_queue``, ``upset_third_pass``
-flag_uncorrectable             2        3        ``double_fault_head``, ``double_fault_step``, ``upset_third_pass``
+flag_corrected                 112      80       ``upset_lane_register``, ``upset_output_queue``, ``upset_third_pass``
+flag_uncorrectable             2        33       ``double_fault_head``, ``double_fault_step``, ``upset_lane_register`` and 1 more
 flag_param_error               0        0        not yet, earlier run: ``dr04_param_double``
 flag_input_error               3        3        ``dr03_buffers``, ``upset_queue``
 flag_loss                      4        4        ``double_fault_head``, ``double_fault_step``, ``dr03_buffers`` and 1 more
 flag_config_error              9        6        ``config_parity_register``, ``config_parity_road``, ``min_hits_upset``
-flag_bank                      318      274      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
-flag_decision                  150      175      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+flag_bank                      1248     1249     ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
+flag_decision                  669      699      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
 drop_late                      0        0        not yet, earlier run: ``counters_hits``
 drop_order                     0        0        not yet, earlier run: ``counters_hits``
 drop_overflow                  0        0        not yet, earlier run: ``counters_overflow``, ``dr06_port_max``
@@ -236,7 +236,7 @@ drop_lapped                    0        0        not yet, earlier run: ``counter
 drop_cand_overflow             4        4        ``double_fault_head``, ``double_fault_step``
 drop_event_parity              2        2        ``dr03_buffers``, ``upset_event``
 bunch_reset_at_wrap            0        0        not yet, earlier run: ``dr01_orbit_wrap``
-bunch_reset_away_from_wrap     14       12       ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 12 more
+bunch_reset_away_from_wrap     17       16       ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
 refused_write                  0        0        not yet, earlier run: ``bank_overwrite_after_check``, ``single_road``
 refused_shadow_bank            0        0        not yet, earlier run: ``bank_overwrite_after_check``
 =============================  =======  =======  ================================================================
@@ -371,21 +371,21 @@ full suite.
 =======  ==============  ======================  ==================  ================
 Build    Top-level runs  Lines                   Branches            Cover points hit
 =======  ==============  ======================  ==================  ================
-Barrel   15              1,513 of 1,530 (98.9%)  584 of 599 (97.5%)  16 of 29
-End-cap  12              1,513 of 1,530 (98.9%)  583 of 599 (97.3%)  16 of 29
+Barrel   18              1,524 of 1,530 (99.6%)  591 of 599 (98.7%)  16 of 29
+End-cap  16              1,524 of 1,530 (99.6%)  591 of 599 (98.7%)  16 of 29
 =======  ==============  ======================  ==================  ================
 
 The runs were those of ``upset_third_pass``, ``double_fault_step``,
-``double_fault_head``, ``dr03_buffers``, ``upset_fifo_head``,
+``double_fault_head``, ``upset_tmr``, ``upset_fifo_head``, ``upset_event``,
+``upset_queue``, ``upset_output_queue``, ``dr03_buffers``,
 ``config_parity_road``, ``config_parity_register``,
-``road_write_during_writeout``, ``upset_event``, ``upset_queue`` and
-``upset_output_queue`` on both builds, ``upset_tmr``, ``tmr_gate_upset``,
-``i2c_min_timing`` and ``min_hits_upset`` on the barrel build and
-``gate_latch_upset`` on the end-cap build. ``min_hits_upset`` ran on a second
-barrel model built after the test was added, from the same RTL. The data of the
-unit tests ``datapath``, ``engine``, ``i2c`` and ``prim`` is merged into both
-builds. The unit models ``ingest``, ``param`` and ``road`` had not finished
-compiling.
+``road_write_during_writeout``, ``gate_enable_upset``, ``upset_lane_register``
+and ``tmr_gate_upset`` on both builds, ``i2c_min_timing``, ``upset_head_match``
+and ``min_hits_upset`` on the barrel build and ``gate_latch_upset`` on the
+end-cap build. ``min_hits_upset`` ran on a second barrel model built after the
+test was added, from the same RTL. The data of the unit tests ``datapath``,
+``engine``, ``i2c``, ``param``, ``prim`` and ``road`` is merged into both
+builds. The unit model ``ingest`` had not finished compiling.
 
 Every top-level run under coverage took 2,900 cycles per second of CPU time on
 the barrel model and 3,200 on the end-cap model. The runs of this session
@@ -414,7 +414,7 @@ Step                            CPU time        Wall time       Conditions
 The lines and arms of ``rtl/`` that no run of section 3.2 reached are listed by
 unit in the following table, with what was done about each. A later test is a
 test of ``tests.list`` that had not run under coverage and whose stimulus is
-meant to reach the code, which has therefore not been shown. The three arms
+meant to reach the code, which has therefore not been shown. The two arms
 marked "neither" are left in the figures.
 
 ========================  ============================================  ========  ============================================================
@@ -427,20 +427,13 @@ File                      Code                                          Build   
                           after its 8-cycle hold                                  so the driver never waits
 ``lul_ingest_layer.sv``   head taken from the store while N moves       both      later test ``dr02_closing_hit``, unit test ``ingest``
 ``lul_ingest_layer.sv``   newest crossing held on a refused hit         both      later test ``counters_hits``
-``lul_param_store.sv``    scrubber write-back                           both      later tests ``upset_param_scrub``, ``scrub_host_write``
 ``lul_param_store.sv``    scrubber timer held during a stall            both      later test ``scrub_host_write``
-``lul_param_store.sv``    scrubber write-back of a single-bit error     both      later test ``upset_param_scrub``
-``lul_param_store.sv``    corrected word of the scrubber                both      later test ``upset_param_scrub``
-``lul_param_store.sv``    scrubber write-back enable                    both      later test ``upset_param_scrub``
-``lul_param_store.sv``    CRC held on a refused reload                  both      later test ``reg_sweep``
-``lul_param_store.sv``    parameter error pulses                        both      later tests ``param_faults``, ``dr04_param_double``
-``lul_road_builder.sv``   reset of the road-table entries               both      later test ``reset_mid_traffic``, unit test ``road``
-``lul_road_builder.sv``   MIN_HITS of zero taken as one                 end-cap   new test ``min_hits_upset``, reached on the barrel build,
-                                                                                  not run under coverage on this one
-``lul_road_builder.sv``   header parity forced wrong after an event-    both      neither: it takes an event-buffer upset after the scan, and
-                          buffer error in the write-out                           the fields of the words written after it then depend on the
-                                                                                  upset bit, which no rule of the specification gives
-``lul_road_builder.sv``   reset of the write-out registers              both      later test ``reset_mid_traffic``, unit test ``road``
+``lul_road_builder.sv``   reset of the road-table entries               both      later test ``reset_mid_traffic``, not reached by the unit
+                                                                                  test ``road``, whose one reset starts at time zero, where
+                                                                                  Verilator saw no falling edge, and the data gate stays closed
+                                                                                  in reset
+``lul_road_builder.sv``   reset of the write-out registers              both      later test ``reset_mid_traffic``, not reached by the unit
+                                                                                  test ``road`` for the same reason
 ========================  ============================================  ========  ============================================================
 
 4. Formal proofs
