@@ -257,7 +257,10 @@ upsets-short:
 # targets run, so that the cores stay full when the tests and coverage are left
 # alone. Sub-makes share the job slots, so the formal proofs and unit tests run
 # in parallel on the slots that the short targets give back.
-CI_TARGETS  ?= lint elab test formal mutants upsets-short coverage
+# Coverage is left out of CI: a full run of it takes about 7.5 hours of CPU
+# time, because every top-level test loads its parameters over I2C, and it has
+# never completed. `CI_TARGETS="... coverage" make ci` adds it.
+CI_TARGETS  ?= lint elab test formal mutants upsets-short
 CI_DIR       = $(BUILD)/ci
 CI_SLOTS    ?= 8
 
