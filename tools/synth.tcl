@@ -75,7 +75,15 @@ read_sdc $::env(SYNTH_SDC)
 # Synthesis
 # ----------------------------------------------------------------------------
 
-synthesize
+# Reference and stages for the equivalence checker. The stages guide it and
+# leave the netlist as it is.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file mkdir $::env(SYNTH_STAGES)
+  write_reference -findings $out_dir/reference.findings $out_dir/reference.v
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # ----------------------------------------------------------------------------
 # Reports

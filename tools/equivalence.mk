@@ -1,0 +1,99 @@
+# ============================================================================
+# equivalence.mk : equivalence of the netlists with eqcheck
+# ============================================================================
+
+EQCHECK        := eqcheck
+EQ_DIR          = $(or $(BUILD),build)/eqcheck
+EQ_THREADS     ?= 3
+EQ_BUDGET_S    ?= 3600
+EQ_LIBS        := $(SYNTH_LIBS)
+
+# -----------------------------------------------------------------------------
+# Job file
+# -----------------------------------------------------------------------------
+
+# The checker refuses inputs in its working folder and paths through a
+# symbolic link, so every proof runs in a folder of its own with real copies
+# of its inputs in in/. Only exit 0 passes; 2 is no answer and fails too.
+# Where the reference findings name an x of the RTL (a read past the end of
+# the record RAM's row in both builds), the netlist may take any value there,
+# as synthesis is allowed to.
+# build, netlist file name in in/
+define eq_job
+	{ echo "input_paths:"; \
+	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+	  echo "  - ['in/$(2)', 'in/reference.v.boxes']"; \
+	  echo "verilog_design1_top: 'lul_$(1)'"; \
+	  echo "verilog_design2_top: 'lul_$(1)'"; \
+	  echo "liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(strip $(EQ_LIBS)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$(if grep -qE '^(x|undriven|full_case|parallel_case) ' in/reference.findings; \
+	                     then echo dont_care; else echo free; fi)"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > job.yaml
+endef
+eq_space := $(subst ,, )
+eq_comma := ,
+
+# folder, what is proved
+define eq_run
+	start=$$(date +%s); (cd $(1) && $(EQCHECK) --config job.yaml > run.log 2>&1); status=$$?; \
+	  echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(1)/status; \
+	  tail -15 $(1)/run.log; cat $(1)/status; \
+	  if [ $$status -ne 0 ]; then echo "equivalence of $(2) failed with exit $$status"; exit 1; fi; \
+	  echo "equivalence of $(2) proved"
+endef
+
+# -----------------------------------------------------------------------------
+# Synthesized netlist against the RTL
+# -----------------------------------------------------------------------------
+
+# Synthesis runs again with the reference and stages written beside the
+# netlist. The netlist is compared with that of synth-BUILD when one exists.
+.PHONY: equivalence eqcheck-synth eqcheck-routed
+equivalence: eqcheck-synth eqcheck-routed
+eqcheck-synth: $(addprefix eqcheck-synth-,$(SYNTH_BUILDS))
+eqcheck-routed: $(addprefix eqcheck-routed-,$(SYNTH_BUILDS))
+
+$(addprefix eqcheck-,$(SYNTH_BUILDS)): eqcheck-%: eqcheck-synth-% eqcheck-routed-%
+
+eqcheck-synth-%:
+	@rm -rf $(EQ_DIR)/$*/synth
+	@mkdir -p $(EQ_DIR)/$*/synth/in
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CLOCK_GATING=$(SYNTH_CLOCK_GATING) \
+	SYNTH_FILE_LIST=rtl/lul.f SYNTH_SDC=$(SYNTH_SDC) SYNTH_STAGES=$(EQ_DIR)/$*/synth/in/stages \
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_UNITS="$(SYNTH_UNITS)" \
+	  $(SYNTH) tools/synth.tcl $* $(EQ_DIR)/$*/synth/in > $(EQ_DIR)/$*/synth/synth.log 2>&1 \
+	  || (tail -40 $(EQ_DIR)/$*/synth/synth.log; echo "synthesis of $* failed"; exit 1)
+	@[ -s $(EQ_DIR)/$*/synth/in/reference.v ] || { echo "no reference of $*"; exit 1; }
+	@if [ -f $(SYNTH_DIR)/$*/lul_$*.v ]; then \
+	  cmp -s $(SYNTH_DIR)/$*/lul_$*.v $(EQ_DIR)/$*/synth/in/lul_$*.v \
+	    && echo "netlist of $* equals $(SYNTH_DIR)/$*/lul_$*.v" \
+	    || echo "netlist of $* differs from $(SYNTH_DIR)/$*/lul_$*.v"; \
+	fi
+	cd $(EQ_DIR)/$*/synth && $(call eq_job,$*,lul_$*.v)
+	$(call eq_run,$(EQ_DIR)/$*/synth,the synthesized $* netlist)
+
+# -----------------------------------------------------------------------------
+# Routed netlist against the RTL
+# -----------------------------------------------------------------------------
+
+# The reference and stages of eqcheck-synth-BUILD are hard-linked, since the
+# checker takes no symbolic link.
+eqcheck-routed-%:
+	@[ -f "$(ROUTED_NETLIST_$*)" ] || { echo "no routed netlist of $*: $(ROUTED_NETLIST_$*)"; exit 1; }
+	@[ -s $(EQ_DIR)/$*/synth/in/reference.v ] || { echo "run eqcheck-synth-$* first"; exit 1; }
+	@rm -rf $(EQ_DIR)/$*/routed
+	@mkdir -p $(EQ_DIR)/$*/routed/in
+	cp -al $(EQ_DIR)/$*/synth/in/stages $(EQ_DIR)/$*/synth/in/reference.v \
+	  $(EQ_DIR)/$*/synth/in/reference.v.boxes $(EQ_DIR)/$*/synth/in/reference.findings \
+	  $(EQ_DIR)/$*/routed/in/
+	cp $(ROUTED_NETLIST_$*) $(EQ_DIR)/$*/routed/in/routed.v
+	cd $(EQ_DIR)/$*/routed && $(call eq_job,$*,routed.v)
+	$(call eq_run,$(EQ_DIR)/$*/routed,the routed $* netlist)
