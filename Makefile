@@ -5,6 +5,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equivalence.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
@@ -307,3 +308,61 @@ pnr-%: synth-%
 	PNR_RESULTS=$(PNR_DIR)/$*/results/ihp-sg13g2/lul_$*/base PNR_TOP=lul_$* \
 	  $(STA) -no_init -exit pnr/signoff.tcl > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -20 $(PNR_DIR)/$*/signoff.log; exit 1; }
 	$(PYTHON) pnr/report.py --build $* --dir $(PNR_DIR)/$* --synth $(SYNTH_DIR)/$*
+
+# -----------------------------------------------------------------------------
+# Sign-off checks of the netlists, outside CI
+# -----------------------------------------------------------------------------
+
+# gls-BUILD runs one top-level test on the synthesized netlist from unknown
+# values, with the check of the control outputs after reset. gls-upsets-BUILD
+# runs the upset tests on the routed netlist, or on the synthesized one while
+# no routed netlist exists. The equivalence targets are in tools/equivalence.mk.
+GLS_DIR         = $(BUILD)/gls
+GLS_TEST       ?= throughput
+GLS_UPSET_TESTS := upset_tmr upset_param_scrub gls_weight_upset
+GLS_MODELS      = $(POWER_MODELS)
+GLS_I2C         = $(POWER_I2C)
+
+ROUTED_NETLIST_barrel ?= $(PNR_DIR)/barrel/results/ihp-sg13g2/lul_barrel/base/6_final.v
+ROUTED_NETLIST_endcap ?= $(PNR_DIR)/endcap/results/ihp-sg13g2/lul_endcap/base/6_final.v
+
+.PHONY: gls gls-upsets signoff
+gls: $(addprefix gls-,$(CONFIGS))
+gls-upsets: $(addprefix gls-upsets-,$(CONFIGS))
+signoff: equivalence gls gls-upsets
+
+# build, folder, netlist, test, seed, extra files
+define gls_run
+	@mkdir -p $(2)
+	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(2)/gate.f
+	$(SIM) $(SIM_GATE) -f $(2)/gate.f dv/gls/lul_gls_tests_pkg.sv $(6) -I$(2) \
+	  +define+LUL_GATE_LEVEL +define+LUL_GLS $(if $(filter endcap,$(1)),+define+LUL_ENDCAP) \
+	  $(3) $(GLS_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) $(5) +TEST=$(4) $(GLS_I2C) \
+	  > $(2)/$(4).log 2>&1 || { tail -30 $(2)/$(4).log; echo "$(4) failed on $(3)"; exit 1; }
+	@grep -q "^TEST $(4) PASSED" $(2)/$(4).log || { echo "$(4) did not pass on $(3)"; exit 1; }
+	@echo "$(4) passed on $(3)"
+endef
+
+$(addprefix gls-,$(CONFIGS)): gls-%: synth-%
+	@rm -rf $(GLS_DIR)/$*
+	$(call gls_run,$*,$(GLS_DIR)/$*,$(SYNTH_DIR)/$*/lul_$*.v,$(GLS_TEST),$(if $(filter endcap,$*),22,21),dv/gls/lul_gls_x_check.sv)
+	@grep "^X CHECK" $(GLS_DIR)/$*/$(GLS_TEST).log
+	@grep -q "^X CHECK PASSED" $(GLS_DIR)/$*/$(GLS_TEST).log
+
+# The sites are found in the netlist at every run, because its flop names
+# change with each synthesis and layout. The run fails when the netlist has
+# fewer TMR copy flops or datapath copy flops than the synthesized one.
+$(addprefix gls-upsets-,$(CONFIGS)): gls-upsets-%:
+	@rm -rf $(GLS_DIR)/upsets-$*
+	@mkdir -p $(GLS_DIR)/upsets-$*
+	@[ -f $(SYNTH_DIR)/$*/lul_$*.v ] || $(MAKE) --no-print-directory synth-$*
+	@if [ -f "$(ROUTED_NETLIST_$*)" ]; then \
+	  echo "routed netlist $(ROUTED_NETLIST_$*)"; \
+	  cp $(ROUTED_NETLIST_$*) $(GLS_DIR)/upsets-$*/netlist.v; \
+	else \
+	  echo "no routed netlist of $*, the synthesized netlist is used"; \
+	  cp $(SYNTH_DIR)/$*/lul_$*.v $(GLS_DIR)/upsets-$*/netlist.v; \
+	fi
+	$(PYTHON) dv/gls/sites.py --netlist $(GLS_DIR)/upsets-$*/netlist.v --top lul_$* \
+	  --reference $(SYNTH_DIR)/$*/lul_$*.v --out $(GLS_DIR)/upsets-$*/gls_sites.svh
+	$(foreach test,$(GLS_UPSET_TESTS),$(call gls_run,$*,$(GLS_DIR)/upsets-$*,$(GLS_DIR)/upsets-$*/netlist.v,$(test),$(if $(filter endcap,$*),372,371),dv/gls/lul_gls_faults.sv))

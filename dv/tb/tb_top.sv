@@ -117,6 +117,11 @@ module tb_top;
     if (test == null) test = lul_campaign_test_factory::create(name, env);
     if (test == null) test = lul_cover_test_factory::create(name, env);
     if (test == null) test = lul_review_test_factory::create(name, env);
+`ifdef LUL_GATE_LEVEL
+`ifdef LUL_GLS
+    if (test == null) test = lul_gls_tests_pkg::lul_gls_test_factory::create(name, env);
+`endif
+`endif
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
       $fatal(1, "unknown test");
