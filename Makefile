@@ -316,10 +316,12 @@ pnr-%: synth-%
 # gls-BUILD runs one top-level test on the synthesized netlist from unknown
 # values, with the check of the control outputs after reset. gls-upsets-BUILD
 # runs the upset tests on the routed netlist, or on the synthesized one while
-# no routed netlist exists. The equivalence targets are in tools/equivalence.mk.
+# no routed netlist exists, GLS_JOBS at a time. The equivalence targets are in
+# tools/equivalence.mk.
 GLS_DIR         = $(BUILD)/gls
 GLS_TEST       ?= throughput
 GLS_UPSET_TESTS := upset_tmr upset_param_scrub gls_weight_upset
+GLS_JOBS       ?= 3
 GLS_MODELS      = $(POWER_MODELS)
 GLS_I2C         = $(POWER_I2C)
 
@@ -333,8 +335,6 @@ signoff: equivalence gls gls-upsets
 
 # build, folder, netlist, test, seed, extra files
 define gls_run
-	@mkdir -p $(2)
-	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(2)/gate.f
 	$(SIM) $(SIM_GATE) -f $(2)/gate.f dv/gls/lul_gls_tests_pkg.sv $(6) -I$(2) \
 	  +define+LUL_GATE_LEVEL +define+LUL_GLS $(if $(filter endcap,$(1)),+define+LUL_ENDCAP) \
 	  $(3) $(GLS_MODELS) $(SIM_TOP) tb_top $(SIM_SEED) $(5) +TEST=$(4) $(GLS_I2C) \
@@ -343,8 +343,14 @@ define gls_run
 	@echo "$(4) passed on $(3)"
 endef
 
+define gls_files
+	@mkdir -p $(1)
+	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(1)/gate.f
+endef
+
 $(addprefix gls-,$(CONFIGS)): gls-%: synth-%
 	@rm -rf $(GLS_DIR)/$*
+	$(call gls_files,$(GLS_DIR)/$*)
 	$(call gls_run,$*,$(GLS_DIR)/$*,$(SYNTH_DIR)/$*/lul_$*.v,$(GLS_TEST),$(if $(filter endcap,$*),22,21),dv/gls/lul_gls_x_check.sv)
 	@grep "^X CHECK" $(GLS_DIR)/$*/$(GLS_TEST).log
 	@grep -q "^X CHECK PASSED" $(GLS_DIR)/$*/$(GLS_TEST).log
@@ -354,7 +360,7 @@ $(addprefix gls-,$(CONFIGS)): gls-%: synth-%
 # fewer TMR copy flops or datapath copy flops than the synthesized one.
 $(addprefix gls-upsets-,$(CONFIGS)): gls-upsets-%:
 	@rm -rf $(GLS_DIR)/upsets-$*
-	@mkdir -p $(GLS_DIR)/upsets-$*
+	$(call gls_files,$(GLS_DIR)/upsets-$*)
 	@[ -f $(SYNTH_DIR)/$*/lul_$*.v ] || $(MAKE) --no-print-directory synth-$*
 	@if [ -f "$(ROUTED_NETLIST_$*)" ]; then \
 	  echo "routed netlist $(ROUTED_NETLIST_$*)"; \
@@ -365,4 +371,11 @@ $(addprefix gls-upsets-,$(CONFIGS)): gls-upsets-%:
 	fi
 	$(PYTHON) dv/gls/sites.py --netlist $(GLS_DIR)/upsets-$*/netlist.v --top lul_$* \
 	  --reference $(SYNTH_DIR)/$*/lul_$*.v --out $(GLS_DIR)/upsets-$*/gls_sites.svh
-	$(foreach test,$(GLS_UPSET_TESTS),$(call gls_run,$*,$(GLS_DIR)/upsets-$*,$(GLS_DIR)/upsets-$*/netlist.v,$(test),$(if $(filter endcap,$*),372,371),dv/gls/lul_gls_faults.sv))
+	$(MAKE) --no-print-directory -k -j $(GLS_JOBS) $(addprefix gls-upset-$*-,$(GLS_UPSET_TESTS))
+
+define gls_upset_rule
+.PHONY: gls-upset-$(1)-$(2)
+gls-upset-$(1)-$(2):
+	$$(call gls_run,$(1),$$(GLS_DIR)/upsets-$(1),$$(GLS_DIR)/upsets-$(1)/netlist.v,$(2),$(if $(filter endcap,$(1)),372,371),dv/gls/lul_gls_faults.sv)
+endef
+$(foreach build,$(CONFIGS),$(foreach test,$(GLS_UPSET_TESTS),$(eval $(call gls_upset_rule,$(build),$(test)))))

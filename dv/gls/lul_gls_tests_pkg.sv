@@ -14,13 +14,15 @@ package lul_gls_tests_pkg;
   // ==========================================================================
 
   // One bit of a lane weight register of datapath copy 0 is flipped right
-  // after the register loads with a new value in a road, one upset per road.
+  // after the register loads with a new value, one upset per road. The upset
+  // is armed some steps into the road, because h is zero in the first step
+  // and the h lanes would multiply the flipped weight by zero.
   // A flip that reaches a compare is voted: the word is the model's with
   // corrected set, MISMATCH and one CORRECTED counter rise by one, and in the
   // barrel build the outvoted input is A1, so CORRECTED_FIRST rises.
   class test_gls_weight_upset extends lul_fault_test;
     localparam int Roads = 6;
-    localparam int Lanes = 12;
+    localparam int Lanes = 48;
 
     function new(lul_env env);
       super.new(env);
@@ -34,18 +36,26 @@ package lul_gls_tests_pkg;
       int unsigned   second;
       lul_decision_t w;
       int            reached = 0;
+      longint        at;
+      int            words;
 
       start_up();
+      words = env.sb.words.size();
       allow_votes();
       for (int k = 0; k < Roads; k++) begin
-        int lane = (3 + 5 * k) % Lanes;
+        int lane = (3 + 17 * k) % Lanes;
         int bit_number = (2 + 3 * k) % WeightWidth;
         string label = $sformatf("lane %0d bit %0d", lane, bit_number);
 
         read_faults(prior);
+        send_road(road_a, 32, 3, 0, at);
+        env.wait_until(at + 100 + 40 * k);
         arm(0, FtLaneWeight, FmLoad, 0, lane, bit_number);
-        one_road();
+        env.drain(3000);
         disarm(0);
+        lul_log::check(env.sb.words.size() == words + 1, $sformatf(
+                       "%s: %0d words for one road", label, env.sb.words.size() - words));
+        words = env.sb.words.size();
         lul_log::check(applied(0) == 1, $sformatf("%s: %0d upsets applied, expected 1", label,
                                                   applied(0)));
         read_faults(later);
