@@ -609,3 +609,155 @@ coverage model, end-cap         19 min          one Verilator build, ``-j 2``
   line run by one datapath copy covers the same line of the other copy.
 - Exclusions that name functions follow the source by name, but a change of
   the ``if``-``return`` form or of a function name changes what is left out.
+
+7. Netlist checks
+=================
+
+7.1 Method
+----------
+
+The netlists are checked by equivalence with the RTL and by top-level tests in
+the event-driven simulator with the kit's cell models and no timing. The
+targets are listed in the following table. They run outside CI.
+
+========================  ==================================================================
+Target                    Check
+========================  ==================================================================
+``eqcheck-synth-BUILD``   the synthesized netlist equals the RTL
+``eqcheck-layout-BUILD``  the routed netlist equals the synthesized netlist, flop by flop
+``eqcheck-BUILD``         both of the above, which carry the routed netlist to the RTL
+``eqcheck-routed-BUILD``  the routed netlist equals the RTL, in one proof as long as the first
+``gls-BUILD``             ``throughput`` on the synthesized netlist from unknown values,
+                          with the control outputs known after reset
+``gls-upsets-BUILD``      ``upset_tmr``, ``upset_param_scrub`` and ``gls_weight_upset`` on
+                          the routed netlist, or on the synthesized one while none exists
+``signoff``               all of the above, both builds
+========================  ==================================================================
+
+The proof against the RTL runs synthesis again with a reference of the RTL and
+the inner stages written beside the netlist, and the new netlist is compared
+byte for byte with that of ``make synth``. The proof takes the stages as hints
+and counts only when the checker ends with a pass. An undecided proof fails.
+The RTL reads past the end of a row of the record RAM in both builds, where it
+gives x, so the netlist is allowed any value there. The check that no clock or
+clear of the netlist pulses where the RTL does not is switched off, because it
+stayed undecided (section 7.2), so glitches on clocks and clears are not judged.
+The routed netlist is proved against the synthesized netlist with every flop
+paired to the flop of the same name, which needs no stages. The routed netlist
+is taken from ``ROUTED_NETLIST_BUILD``, by default ``6_final.v`` of the layout
+flow.
+
+The gate-level runs start every flop at x, with no random start state, and apply
+reset as the RTL tests do. From two cycles after ``rst_ni`` rises to the end of
+the test, ``decision_valid_o``, ``sda_oe_o`` and ``alarm_o`` are checked at every
+falling edge, and ``decision_o`` in every cycle with ``decision_valid_o`` high.
+These are the outputs of the block that carry control. The check fails on any
+x or z, on fewer than 500 checked cycles, and when no word was taken. The I2C
+bits are shortened as in the power runs.
+
+An upset of the netlist forces the state net of the flop to the inverted value
+until the next rising edge at the flop's own clock pin. At that edge the flop
+loads what the logic computes from the upset value, so a flop on its hold path
+keeps the upset until it is written, as after a real strike. The flops are found
+by name in each netlist (``dv/gls/sites.py``), which also fails the run when the
+netlist holds fewer TMR copy flops or datapath copy flops than the synthesized
+netlist. The hooks serve upsets at once and after a load of a lane weight
+register. A request that filters on pass, head or unit stops the test, because
+those tags are not kept as such in a netlist. ``upset_tmr`` and
+``upset_param_scrub`` are the RTL tests of section 1.1, unchanged.
+``gls_weight_upset`` flips one bit of a lane weight register of datapath copy 0
+right after it loads, once per road for six roads, armed 100 to 300 cycles after
+the road's hits so that h is no longer zero. A flip that reaches a compare
+must be voted with ``corrected`` set and MISMATCH and one CORRECTED counter up by
+one, CORRECTED_FIRST in the barrel build. At least one flip must reach a
+compare, and every word must match the model.
+
+The per-copy parameter decoders are logic inside the parameter store and keep
+no name of their own in a netlist, so they are covered by the equivalence proof
+and not by a count.
+
+7.2 Results
+-----------
+
+The results of the equivalence proofs are given in the following table. The
+proofs ran with 3 threads at a load average of 50 to 120 on 8 cores.
+
+=========================================  ==================  ==================
+Proof                                      Barrel              End-cap
+=========================================  ==================  ==================
+synthesized netlist against the RTL,       undecided (exit 2)  undecided (exit 2)
+with the control rule, 3600 s budget       after 3589 s        after 3591 s
+synthesized netlist against the RTL,       pass after 2227 s   pass after 2200 s
+without the control rule, 4800 s budget
+routed netlist against the synthesized     pass after 258 s    pass after 300 s
+netlist, flops paired
+routed netlist against the RTL directly    not run             not run
+=========================================  ==================  ==================
+
+The first proof against the RTL ended undecided in both builds at the control
+rule, because ``crc_q[0]`` of the parameter store had no partner in the
+reference. That flop is one of 74 that synthesis keeps inverted. The second
+proof compared 44 outputs, 616 pins of the two RAM macros and the inputs of
+every flop, with the registers free and an x of the RTL allowed any value. Each
+proof was run in the folder of ``eqcheck-synth-BUILD`` with its job file, in
+two steps (synthesis, then the checker) rather than as one make call. The paired
+proofs of the routed netlists compared 113,304 points (barrel) and 107,520
+(end-cap). The routed netlists lack 3 and 2 flops of the synthesized ones, which
+nothing reads (in the barrel build ``u_records.g_macro.read_row_q`` and bits 17
+and 33 of ``emit_high_q`` of the road builder). The checker lists them as
+one-sided and they change no output. Every TMR copy flop (4,446 in each build)
+and every flop of both datapath copies is kept in the routed netlists.
+
+The gate-level runs are given in the following table. Every run was four-state
+from x, with the kit's cell models and no timing.
+
+======================  ===========  ===================================================  =========
+Run                     Netlist      Result                                               Time
+======================  ===========  ===================================================  =========
+``throughput`` barrel   synthesized  passed, 313,143 roads per s, control outputs known   9.7 min
+                                     in 343,856 cycles, 160 words, the first after
+                                     175,969 cycles
+``throughput`` end-cap  synthesized  passed, 157,664 roads per s, control outputs known   12.3 min
+                                     in 385,376 cycles, 160 words, the first after
+                                     176,243 cycles
+``upset_tmr`` barrel    synthesized  passed, 15 upsets of TMR copies in 9 roads masked,   38 min
+                                     no flag or count
+``upset_param_scrub``   synthesized  passed, barrel, single-bit error corrected on read,  40 min
+                                     written back by the scrubber, double-bit error
+                                     counted by the scrubber
+``gls_weight_upset``    synthesized  passed, barrel, 5 of 6 upsets reached a compare and  55 min
+                                     were voted with CORRECTED_FIRST, the sixth changed
+                                     no product
+three upset tests       routed       started on both builds, not finished (7.3)
+======================  ===========  ===================================================  =========
+
+In both builds the control outputs were unknown before reset and known in
+every cycle after it. The upset runs on the synthesized netlist were started by
+hand with the commands of ``gls-upsets-barrel``, before the routed netlist
+existed. An earlier form of ``gls_weight_upset`` that armed the upset at the
+start of the road also passed, with 3 of 6 upsets reaching a compare, because
+the h lanes multiply by zero in the first step.
+
+7.3 Limits
+----------
+
+- The proofs against the RTL pass with the control rule off and with x of the
+  RTL allowed any value. Glitches on clocks and clears are therefore checked by
+  neither proof, and the reason the rule stayed undecided at ``crc_q[0]`` was
+  not found.
+- The routed netlist is proved against the RTL through the synthesized netlist.
+  A direct proof (``eqcheck-routed-BUILD``) was not run, because the proof
+  against the RTL takes over half an hour on this machine.
+- The gate-level runs have no timing. One traffic test per build was run from
+  x, so the check of the control outputs covers that test's reset and traffic
+  alone.
+- The upset hooks of the netlist serve upsets at once and after a load of a
+  lane weight register. Upsets that the RTL tests time by pass, head or unit,
+  reset-synchronizer upsets and gate-latch upsets have no netlist hook and stop
+  a test that asks for them.
+- The per-copy parameter decoders are not counted in the netlists, because
+  they keep no name of their own.
+- The upset tests have not passed on a routed netlist. They were started on
+  both routed netlists and did not finish in the session, and the end-cap runs
+  of ``upset_param_scrub`` and ``gls_weight_upset`` were stopped to give the
+  others the machine.
