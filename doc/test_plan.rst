@@ -728,13 +728,16 @@ Run                     Netlist      Result                                     
 ``gls_weight_upset``    synthesized  passed, barrel, 5 of 6 upsets reached a compare and  55 min
                                      were voted with CORRECTED_FIRST, the sixth changed
                                      no product
-three upset tests       routed       started on both builds, not finished (7.3)
+three upset tests       routed       passed, barrel, by ``make gls-upsets-barrel``,       47 min
+                                     the same outcomes as on the synthesized netlist
+``upset_tmr`` end-cap   routed       passed, 15 upsets of TMR copies in 9 roads masked    30 min
 ======================  ===========  ===================================================  =========
 
 In both builds the control outputs were unknown before reset and known in
 every cycle after it. The upset runs on the synthesized netlist were started by
 hand with the commands of ``gls-upsets-barrel``, before the routed netlist
-existed. An earlier form of ``gls_weight_upset`` that armed the upset at the
+existed. On the routed barrel netlist the three tests ran as one call of the
+target, and the weight upsets reached a compare in the same 5 of 6 roads. An earlier form of ``gls_weight_upset`` that armed the upset at the
 start of the road also passed, with 3 of 6 upsets reaching a compare, because
 the h lanes multiply by zero in the first step.
 
@@ -757,7 +760,7 @@ the h lanes multiply by zero in the first step.
   a test that asks for them.
 - The per-copy parameter decoders are not counted in the netlists, because
   they keep no name of their own.
-- The upset tests have not passed on a routed netlist. They were started on
-  both routed netlists and did not finish in the session, and the end-cap runs
+- On the routed end-cap netlist only ``upset_tmr`` was run to the end. Its runs
   of ``upset_param_scrub`` and ``gls_weight_upset`` were stopped to give the
-  others the machine.
+  barrel runs the machine, and no upset test ran on the synthesized end-cap
+  netlist.
