@@ -98,11 +98,12 @@ The configuration error is sampled with the cuts and carried in the candidate
 header to the word (TR-11).
 
 Every covering test of the table passes on both builds on the event-driven
-simulator (``make tests``), apart from ``lap_threshold``, which is listed as
-known. It counts no lapped crossing at ORBIT = 2,100, while a run of the same
-traffic at 2,050 counted four, so the threshold lies between the two and below
-the derived 2,190 of TR-2. The derivation is therefore not confirmed, and the
-measured range stands in the known issues.
+simulator (``make tests``). The threshold of TR-2 was first derived as about
+2,190 crossings, which counted the wait for the second event buffer on top of
+the pop period it belongs to. Derived again, it is 2,056 crossings
+(architecture, section on lapped crossings), and ``lap_threshold`` counts no
+lapped crossing at ORBIT = 2,100 and some at 2,000. A probe at 2,050 counted
+four.
 
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
@@ -114,10 +115,10 @@ TR-1     Interface 4.4 says the pointer catches up one crossing a        low    
          catches up. ORBIT = 1,000 and a stall 200 cycles past the lap
          point give LAPPED = 100 by the rule and 200 by the text, with
          different discards and events afterwards.
-TR-2     The lap estimate leaves out the wait of the second event        low       Derive the threshold from the pop period, the FIFO depth and     ``lap_threshold`` (every layer hit at every
-         buffer. With every layer hit at each crossing and all 64                  the wait of the second buffer, give it as about 2,190 crossings  crossing, all 64 roads passing, ORBIT = 2,300
-         roads passing, a layer pops every 512 cycles, so its head is              and measure it.                                                  and then 2,100, LAPPED zero only at 2,300)
-         8 x 256 = 2,048 crossings old at its close. That event then
+TR-2     The lap estimate leaves out the wait of the second event        low       Derive the threshold from the pop period and the FIFO depth,     ``lap_threshold`` (every layer hit at every
+         buffer. With every layer hit at each crossing and all 64                  2,056 crossings, and measure it. The wait for the second         crossing, all 64 roads passing, ORBIT = 2,100
+         roads passing, a layer pops every 512 cycles, so its head is              buffer is part of the 512-cycle pop period, so the finding       and then 2,000, LAPPED zero only at 2,100)
+         8 x 256 = 2,048 crossings old at its close. That event then               counted it twice, and its 2,190 was not kept.
          waits some 260 cycles for the other write-out, 130 crossings
          more. The span peaks near 2,180, so an orbit up to about
          2,190 laps, where the plan gives 2,060.
