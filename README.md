@@ -61,25 +61,33 @@ It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
 lint with latches refused, both builds), `test` (unit tests and top-level tests on
 the event-driven simulator, the cross-check of the SystemVerilog reference model
 against the Python model, and the accuracy run of the barrel build), `formal`
-(SymbiYosys proofs of the TMR register, the FIFOs, the candidate pool and the
-fault manager), `mutants` and `upsets-short` (500 upsets per build). `.ci/run`
-installs the Python packages of the accuracy flow and calls it. `make synth`
-synthesizes both builds and needs `PDK_ROOT` to point at the PDK.
+(SymbiYosys proofs of the TMR register, the FIFOs, the candidate pool, the fault
+manager and the sequencer's retire port and bound), `mutants` and `upsets-short`
+(500 upsets per build). The targets run side by side, each with a fixed number
+of jobs, each target's log is written to `build/ci/`, and the wall and CPU time
+of every target are printed. `CI_TARGETS` in the environment chooses the
+targets. `.ci/run` installs the Debian and Python packages that CI uses, checks
+every tool and calls it. `make synth` synthesizes both builds and needs
+`PDK_ROOT` to point at the PDK.
 
 The following targets run outside CI because of their length: `make coverage`
 (the unit and top-level tests under Verilator with line and branch coverage and
 the cover points), `make upsets` (the full campaign of 5,000 upsets per build),
 `make accuracy-endcap`, `make power` (energy and idle power of both builds on
-the synthesized netlist, described in the power estimate document) and
-`make pnr` (layout of both builds under the OpenROAD flow scripts, with routed
-timing at the slow and fast corners). The simulator, synthesis and router
-commands are in `tools/`, whose README gives the tool versions.
+the synthesized netlist, described in the power estimate document),
+`make power-routed-BUILD` (the same on the routed netlist with its extracted
+wires and clock tree), `make pnr` (layout of both builds under the OpenROAD
+flow scripts, with routed timing at the slow and fast corners) and
+`make signoff` (the netlist checks below). The simulator, synthesis, router and
+equivalence-checker commands are in `tools/`, whose README gives the tool
+versions.
 
 `make coverage` fails on a failed test, on a cover point that no test hits, and
 when the line or branch coverage of `rtl/` falls below 90% in either build. The
 merged data, the annotated sources and the report are written to
-`build/coverage/`. The exclusions and their reasons are in
-`dv/coverage/exclude.txt`, and the test plan lists the cover points.
+`build/coverage/`. The exclusions name code by construct in
+`dv/coverage/exclude.txt` and are explained in the test plan (section 3.1),
+which also lists the cover points.
 
 `make upsets` runs the single-bit upset campaign. The flip-flop and latch bits
 are taken from the RTL at every run with Yosys and slang, and the site table is
@@ -89,11 +97,23 @@ forced from the testbench under traffic and judged against the reference model.
 The target fails when a criterion is missed or a chunk does not finish, and the
 report is written to `build/upset/report.txt`.
 
-`make pnr` takes the synthesized netlist of each build through the stock flow
-scripts from one configuration (`pnr/config.mk`) and the constraints of
+`make pnr` takes the synthesized netlist of each whole build through the stock
+flow scripts from one configuration (`pnr/config.mk`) and the constraints of
 synthesis (`syn/lul.sdc`), times the routed netlist at both corners
-(`pnr/signoff.tcl`) and fails on a router DRC violation, a negative slack, a
-missing figure, a port without delays or a lost TMR copy (`pnr/report.py`).
+(`pnr/signoff.tcl`) and fails on an unrouted net, a router DRC violation, a
+negative slack, a missing figure, a port without minimum and maximum delays, a
+macro without its halo or power grid, or a lost TMR or datapath copy flop
+(`pnr/report.py`).
+
+`make eqcheck-BUILD` proves the synthesized netlist of a build equal to its RTL
+and the routed netlist equal to the synthesized one, flop by flop, which
+together carry the routed netlist to the RTL. `make gls-BUILD` runs the test
+`throughput` on the synthesized netlist from unknown values with the kit's cell
+models and fails on any unknown control output after reset. `make
+gls-upsets-BUILD` repeats the upset tests `upset_tmr`, `upset_param_scrub` and
+`gls_weight_upset` on the routed netlist (`ROUTED_NETLIST_BUILD`, by default the
+one of `make pnr`). `make signoff` runs all of them for both builds. Section 7 of
+the test plan gives what they check.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review findings with their tests are in
