@@ -245,9 +245,11 @@ for port, kind in sorted(directions.items()):
 
 # Routed flops named after a TMR copy, and flops of each datapath copy, against
 # the counts of synthesis.
-flops = [line for line in netlist.splitlines() if re.match(r"\s*sg13g2_s?df", line)]
-routed_copies = sum("copy_q" in line for line in flops)
-datapath = [sum(f"u_top/g_copy[{copy}]." in line for line in flops) for copy in (0, 1)]
+# The instance name alone is read, because a flop's connections can share its
+# line and name nets of other registers.
+flops = [match.group(1) for match in re.finditer(r"^\s*sg13g2_s?df\w*\s+\\?(\S+)", netlist, re.M)]
+routed_copies = sum("copy_q" in name for name in flops)
+datapath = [sum(name.startswith(f"u_top/g_copy[{copy}].") for name in flops) for copy in (0, 1)]
 synth_datapath = [0, 0]
 registers = Path(args.synth) / "registers.tsv"
 need(registers.exists(), f"{registers} missing")
