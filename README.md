@@ -89,11 +89,16 @@ forced from the testbench under traffic and judged against the reference model.
 The target fails when a criterion is missed or a chunk does not finish, and the
 report is written to `build/upset/report.txt`.
 
-`make pnr` takes the synthesized netlist of each build through the stock flow
-scripts from one configuration (`pnr/config.mk`) and the constraints of
-synthesis (`syn/lul.sdc`), times the routed netlist at both corners
-(`pnr/signoff.tcl`) and fails on a router DRC violation, a negative slack, a
-missing figure, a port without delays or a lost TMR copy (`pnr/report.py`).
+`make pnr` lays out each build as one whole block, not unit by unit. It takes
+the synthesized netlist through the stock flow scripts from one configuration
+(`pnr/config.mk`) and the constraints of synthesis (`syn/lul.sdc`), times the
+routed netlist at both corners (`pnr/signoff.tcl`) and fails on a router DRC
+violation, an unrouted net, a negative slack, a missing figure, a port without
+minimum and maximum delays, a macro without its halo or power grid, or a lost
+TMR or datapath copy (`pnr/report.py`). The results of a build are kept in
+`build/pnr/BUILD/results/`. `make power-routed-BUILD` repeats the power run on
+the routed netlist of a finished layout. The layout is described in
+`doc/layout.rst`.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review findings with their tests are in
@@ -118,7 +123,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Cells, flops, clock gates, area | 325,441, 36,808, 740, 4.76 mm2 | 287,277, 34,890, 730, 4.31 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
 | Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,446 of 4,446, 0, 0 | 4,446 of 4,446, 0, 0 | all, 0, 0 | `make synth` |
-| Routed layout (before the gating): router DRC violations, worst setup and hold slack over both corners | 0, +1.468 ns, +0.134 ns | not run | 0, >= 0, >= 0 | `make pnr` |
+| Routed layout: router DRC violations, worst setup and hold slack over both corners | 0, +0.184 ns, +0.061 ns | 0, +0.289 ns, +0.068 ns | 0, >= 0, >= 0 | `make pnr` |
 | Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
 | Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
 | Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
@@ -136,9 +141,8 @@ measured on the tree before the clock gates and the third-review fixes.
   and records, and by 0.190 ns on 20 endpoints in the end-cap build, from the
   layer inputs to an ingest layer's voted state. The barrel path was listed after
   two attempts, and the clock gates added since made it worse. The one routed
-  layout, of the barrel build before the gating, met both corners with +1.468 ns
-  setup and +0.134 ns hold slack; the layout of this tree was started and
-  stopped for time.
+  layouts of both builds of this tree meet both corners, with +0.184 ns and
+  +0.289 ns of setup slack and +0.061 ns and +0.068 ns of hold slack.
 - Energy and idle power miss their limits after two attempts. With every
   register group gated, the barrel build takes 152.9 nJ per road (limit 50 nJ)
   and 6.49 mW idle (limit 0.4 mW) at the typical corner. The MAC arrays take
@@ -184,9 +188,16 @@ measured on the tree before the clock gates and the third-review fixes.
   `stuck_lane`).
 - A corrected single-bit error in a waiting FIFO head is not written back, so a
   second upset in the same word makes it uncorrectable.
-- Sign-off is not done: the equivalence proof of a routed netlist, the end-cap
-  layout, upsets repeated on the routed netlist, a gate-level test started from
-  unknown values and the energy of the routed netlist.
+- Sign-off is not done: the equivalence proof of a routed netlist, upsets
+  repeated on the routed netlist and a gate-level test started from unknown
+  values. The layouts were checked by the router's own DRC only, without the
+  kit's KLayout deck, LVS or a derated extraction at the slow corner.
+- The routed layouts leave slew violations on SRAM inputs, most of them tied
+  (up to 0.51 ns against 0.38 ns in the barrel build and 0.90 ns against
+  0.60 ns in the end-cap build), and one SRAM output (``B_DOUT[19]`` of the
+  second macro, barrel) drives 0.07 pF against its limit of 0.06 pF. The tie
+  cells sit outside the 40 um macro halo. The layout report does not check
+  these limits.
 - The synthesis lint reports about 130 races per build (SV-258) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
   that lint, and the simulators order the gated edge correctly.
