@@ -106,6 +106,21 @@ its time is the sum of its stage times. The end-cap time is the wall time of
 4. Limits
 =========
 
+The slew and capacitance limits of the libraries are reported by
+``pnr/signoff.tcl`` but not checked. Both builds leave slew violations on
+inputs of the second SRAM macro, whose drivers and tie cells sit outside the
+halo. Most of these pins are tied, but address, enable and port-A data pins
+are among them. The violations are listed in the following table.
+
+============================  ======================  ======================
+Limit                         Barrel                  End-cap
+============================  ======================  ======================
+Max slew at the SRAM inputs   124 pins, up to 0.51    18 pins, up to 0.90
+                              ns against 0.38 ns      ns against 0.60 ns
+Max capacitance               ``B_DOUT[19]``, 0.07    none
+                              pF against 0.06 pF
+============================  ======================  ======================
+
 The DRC count is that of the detailed router. The kit's KLayout deck, LVS and
 an antenna check of the final layout were not run. Both corners use the one
 typical extraction, so the wire delay at the slow corner is not derated.

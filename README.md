@@ -192,12 +192,13 @@ measured on the tree before the clock gates and the third-review fixes.
   repeated on the routed netlist and a gate-level test started from unknown
   values. The layouts were checked by the router's own DRC only, without the
   kit's KLayout deck, LVS or a derated extraction at the slow corner.
-- The routed layouts leave slew violations on SRAM inputs, most of them tied
-  (up to 0.51 ns against 0.38 ns in the barrel build and 0.90 ns against
-  0.60 ns in the end-cap build), and one SRAM output (``B_DOUT[19]`` of the
-  second macro, barrel) drives 0.07 pF against its limit of 0.06 pF. The tie
-  cells sit outside the 40 um macro halo. The layout report does not check
-  these limits.
+- The routed layouts leave slew violations on inputs of the second SRAM macro
+  (up to 0.51 ns against 0.38 ns on 124 pins of the barrel build and 0.90 ns
+  against 0.60 ns on 18 pins of the end-cap build). Most are tied BIST, mask and
+  port-B data pins, but address, enable and port-A data pins are among them. One
+  SRAM output (`B_DOUT[19]` of the second macro, barrel) drives 0.07 pF
+  against its limit of 0.06 pF. The tie cells and drivers sit outside the 40 um
+  macro halo. The layout report does not check these limits.
 - The synthesis lint reports about 130 races per build (SV-258) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
   that lint, and the simulators order the gated edge correctly.
