@@ -9,8 +9,9 @@ Lullaby-LSTM power estimate
 
 The power of both builds is estimated on the synthesized netlist with the
 activity of a gate-level run of the top-level test ``throughput``. The figures
-are given by ``make power``, which runs outside CI. The routed netlist, its clock
-tree and its wires come later with the layout and are not estimated here.
+are given by ``make power``, which runs outside CI. The routed netlist, with its
+clock tree and extracted wires, is estimated in the same way by
+``make power-routed-BUILD`` (section 4).
 
 1. Targets
 ==========
@@ -160,7 +161,75 @@ the likely share, and the clock net is estimated here without a tree. Gating
 the crossing-counter copies between crossings and the clock of each layer's
 control state behind a per-layer gate are the next steps.
 
-4. Clock gating checks
+4. Routed netlist
+=================
+
+``make power-routed-BUILD`` repeats the method of section 2 on the netlist of
+``make pnr-BUILD`` (``6_final.v``), which it does not lay out again. The test,
+seed, plusargs and windows are those of the synthesized netlist. The method
+differs in three points:
+
+- The routed netlist is flat and holds the clock tree, the hold and repair
+  buffers and the tie cells of the layout. Fill cells and antenna diodes are
+  left out of it.
+- The power analysis reads the SPEF of the layout at both corners and times
+  the clocks as propagated, so the clock-tree cells and the wire capacitance
+  of every net are counted. The SPEF comes from the one typical extraction.
+- The units are summed from the cells of the flat netlist by their names. The
+  cells of the clock tree carry no unit and are given in a row of their own.
+
+``dv/power/power.py`` also prints how many pins took their activity from the
+dump, as the analysis reports it.
+
+The figures of the barrel build are given in the following table beside
+those of its synthesized netlist. Every pin of the routed netlist took its
+activity from the dump in both windows.
+
+==============================  ============  ============  ========  ============
+Figure                          Routed, typ   Synth., typ   Limit     Routed, slow
+==============================  ============  ============  ========  ============
+Energy per road                 272.4 nJ      152.9 nJ      50 nJ     220.1 nJ
+Idle power                      21.84 mW      6.49 mW       0.4 mW    17.67 mW
+==============================  ============  ============  ========  ============
+
+The share of the units at the typical corner is given in the following table.
+The row of the layout's own buffers holds the input, repair and hold buffers
+that the flow placed at the top level of the flat netlist (about 4,800
+cells), whose unit cannot be told from their names.
+
+=============================  ==========  ==========
+Unit                           Road nJ     Idle uW
+=============================  ==========  ==========
+``lul_mac_array``              109.1       7.1
+``lul_param_store``            37.7        260.5
+clock tree                     36.7        5,199.5
+layout buffers and top level   27.2        8,373.1
+``lul_ingest``                 24.5        7,367.6
+``lul_activation``             14.8        1.1
+``lul_fault_manager``          10.3        145.3
+``lul_road_builder``           7.3         103.1
+``lul_sequencer``              4.0         217.0
+other units                    0.8         164.4
+=============================  ==========  ==========
+
+The routed netlist takes 1.8 times the energy per road and 3.4 times the idle
+power of the synthesized one. The clock tree alone draws 5.2 mW in idle, which
+the ideal clocks of the synthesized netlist did not count. The input buffers
+and the hold buffers at the top level draw about 4 mW in idle. The testbench
+drives random data on the hit inputs of layers that are not valid, and the
+synthesized netlist counted the switching of the input nets, which no cell
+drives, nowhere. With its wires the ingest rises from 4.4 to 7.4 mW in idle,
+and per road the parameter store rises from 11.6 to 37.7 nJ and the MAC
+arrays from 87.5 to 109.1 nJ. Both limits are missed further than on the
+synthesized netlist.
+
+The gate-level run of these figures used the netlist written from the layout
+after global routing, because it was started while the router ran. It differs
+from ``6_final.v`` only by 40 antenna diodes. The power analysis read
+``6_final.v``, its SPEF and its constraints. The end-cap build was not
+estimated on its routed netlist.
+
+5. Clock gating checks
 ======================
 
 ``make synth`` fails if one clock gate drives flops of two copies of a TMR
@@ -170,7 +239,7 @@ multiplexer is not read from the netlist. It is checked in simulation, where
 the tests ``tmr_gate_upset`` and ``gate_latch_upset`` give copies and gated
 groups an extra edge and expect every word to stay right.
 
-5. Run time
+6. Run time
 ===========
 
 The run of ``make power`` on this tree took 23 minutes of wall time for both

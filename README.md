@@ -126,6 +126,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Routed layout: router DRC violations, worst setup and hold slack over both corners | 0, +0.184 ns, +0.061 ns | 0, +0.289 ns, +0.068 ns | 0, >= 0, >= 0 | `make pnr` |
 | Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
 | Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
+| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner | 272.4 nJ, 21.84 mW | not run | 50 nJ (barrel), 0.4 mW | `make power-routed-barrel` |
 | Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
@@ -149,8 +150,9 @@ measured on the tree before the clock gates and the third-review fixes.
   87.5 nJ of each road, because no operand isolation is built. The ingest takes
   4.4 mW of the idle power; about half of the idle power is switching power,
   most likely the clock net to some 740 clock-gate cells and the free-running
-  crossing counter copies. The figures come from the synthesized netlist with
-  ideal clocks, not from a routed one.
+  crossing counter copies. On the routed netlist of the barrel build, with its
+  clock tree and wires, the figures are 272.4 nJ and 21.84 mW, of which the
+  clock tree takes 5.2 mW in idle.
 - `make coverage` has not completed a full run, because the machine was
   loaded, so it is not in CI and no coverage figure of the whole suite exists.
   A partial run (two top-level tests and four unit tests) gave 97.6% of lines
