@@ -31,12 +31,13 @@ read_sdc $::env(POWER_SDC)
 set routed [expr {[info exists ::env(POWER_SPEF)] && $::env(POWER_SPEF) ne ""}]
 if {$routed} {
   set_propagated_clock [all_clocks]
+  read_spef -name routed $::env(POWER_SPEF)
 }
 
 # The activity belongs to the mode, so one reading of the dump serves both.
 foreach corner $corners {
   if {$routed} {
-    define_scene $corner -mode default -liberty $names($corner) -spef $::env(POWER_SPEF)
+    define_scene $corner -mode default -liberty $names($corner) -spef routed
   } else {
     define_scene $corner -mode default -liberty $names($corner)
   }
