@@ -181,18 +181,22 @@ differs in three points:
 ``dv/power/power.py`` also prints how many pins took their activity from the
 dump, as the analysis reports it.
 
-The figures of the barrel build are given in the following table beside
-those of its synthesized netlist. Every pin of the routed netlist took its
-activity from the dump in both windows.
+The figures of both builds are given in the following table beside those of
+their synthesized netlists. Every pin of the routed netlist took its activity
+from the dump in both windows.
 
-==============================  ============  ============  ========  ============
-Figure                          Routed, typ   Synth., typ   Limit     Routed, slow
-==============================  ============  ============  ========  ============
-Energy per road                 272.4 nJ      152.9 nJ      50 nJ     220.1 nJ
-Idle power                      21.84 mW      6.49 mW       0.4 mW    17.67 mW
-==============================  ============  ============  ========  ============
+==============================  ============  ============  ============  ============  ========
+Figure                          Barrel,       Barrel,       End-cap,      End-cap,      Limit
+                                routed        synthesized   routed        synthesized
+==============================  ============  ============  ============  ============  ========
+Energy per road, typ            272.4 nJ      152.9 nJ      354.4 nJ      176.8 nJ      50 nJ (barrel)
+Idle power, typ                 21.84 mW      6.49 mW       23.27 mW      6.53 mW       0.4 mW
+Energy per road, slow           220.1 nJ      122.4 nJ      285.7 nJ      141.5 nJ
+Idle power, slow                17.67 mW      5.23 mW       18.78 mW      5.24 mW
+==============================  ============  ============  ============  ============  ========
 
-The share of the units at the typical corner is given in the following table.
+The share of the units of the barrel build at the typical corner is given in
+the following table.
 The row of the layout's own buffers holds the input, repair and hold buffers
 that the flow placed at the top level of the flat netlist (about 4,800
 cells), whose unit cannot be told from their names.
@@ -223,11 +227,12 @@ and per road the parameter store rises from 11.6 to 37.7 nJ and the MAC
 arrays from 87.5 to 109.1 nJ. Both limits are missed further than on the
 synthesized netlist.
 
-The gate-level run of these figures used the netlist written from the layout
-after global routing, because it was started while the router ran. It differs
-from ``6_final.v`` only by 40 antenna diodes. The power analysis read
-``6_final.v``, its SPEF and its constraints. The end-cap build was not
-estimated on its routed netlist.
+The end-cap figures are those of ``make power-routed-endcap`` (24 minutes of
+wall time). The gate-level run of the barrel figures used the netlist written
+from the layout after global routing, because it was started while the router
+ran, and the later steps of the target were run one by one. That netlist
+differs from ``6_final.v`` only by 40 antenna diodes, and the power analysis
+read ``6_final.v``, its SPEF and its constraints.
 
 5. Clock gating checks
 ======================

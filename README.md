@@ -126,7 +126,7 @@ measured on the tree before the clock gates and the third-review fixes.
 | Routed layout: router DRC violations, worst setup and hold slack over both corners | 0, +0.184 ns, +0.061 ns | 0, +0.289 ns, +0.068 ns | 0, >= 0, >= 0 | `make pnr` |
 | Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
 | Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
-| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner | 272.4 nJ, 21.84 mW | not run | 50 nJ (barrel), 0.4 mW | `make power-routed-barrel` |
+| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
 | Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
