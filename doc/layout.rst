@@ -26,8 +26,8 @@ wide at a 20 um pitch) over each macro joins them to the core grid on
 TopMetal1. The kit has no tap or end cap cell.
 
 The clock tree is built by the flow and runs through the clock-gate cells of
-synthesis. Timing is repaired at the slow corner for setup and at both corners
-for hold, with a hold margin of 0.2 ns. Decap cells break rule M1.b of the
+synthesis. The flow repairs setup and hold timing after the clock tree and
+after global routing, with a hold margin of 0.2 ns. Decap cells break rule M1.b of the
 kit's sign-off deck, so the rows are filled with fill cells alone.
 
 2. Checks
