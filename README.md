@@ -97,13 +97,16 @@ forced from the testbench under traffic and judged against the reference model.
 The target fails when a criterion is missed or a chunk does not finish, and the
 report is written to `build/upset/report.txt`.
 
-`make pnr` takes the synthesized netlist of each whole build through the stock
-flow scripts from one configuration (`pnr/config.mk`) and the constraints of
-synthesis (`syn/lul.sdc`), times the routed netlist at both corners
-(`pnr/signoff.tcl`) and fails on an unrouted net, a router DRC violation, a
-negative slack, a missing figure, a port without minimum and maximum delays, a
-macro without its halo or power grid, or a lost TMR or datapath copy flop
-(`pnr/report.py`).
+`make pnr` lays out each build as one whole block, not unit by unit. It takes
+the synthesized netlist through the stock flow scripts from one configuration
+(`pnr/config.mk`) and the constraints of synthesis (`syn/lul.sdc`), times the
+routed netlist at both corners (`pnr/signoff.tcl`) and fails on a router DRC
+violation, an unrouted net, a negative slack, a missing figure, a port without
+minimum and maximum delays, a macro without its halo or power grid, or a lost
+TMR or datapath copy (`pnr/report.py`). The results of a build are kept in
+`build/pnr/BUILD/results/`. `make power-routed-BUILD` repeats the power run on
+the routed netlist of a finished layout. The layout is described in
+`doc/layout.rst`.
 
 `make eqcheck-BUILD` proves the synthesized netlist of a build equal to its RTL
 and the routed netlist equal to the synthesized one, flop by flop, which
@@ -138,9 +141,10 @@ measured on the tree before the clock gates and the third-review fixes.
 | Cells, flops, clock gates, area | 325,441, 36,808, 740, 4.76 mm2 | 287,277, 34,890, 730, 4.31 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
 | Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,446 of 4,446, 0, 0 | 4,446 of 4,446, 0, 0 | all, 0, 0 | `make synth` |
-| Routed layout (before the gating): router DRC violations, worst setup and hold slack over both corners | 0, +1.468 ns, +0.134 ns | not run | 0, >= 0, >= 0 | `make pnr` |
+| Routed layout: router DRC violations, worst setup and hold slack over both corners | 0, +0.184 ns, +0.061 ns | 0, +0.289 ns, +0.068 ns | 0, >= 0, >= 0 | `make pnr` |
 | Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
 | Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
+| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
 | Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
 | Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
@@ -156,17 +160,17 @@ measured on the tree before the clock gates and the third-review fixes.
   and records, and by 0.190 ns on 20 endpoints in the end-cap build, from the
   layer inputs to an ingest layer's voted state. The barrel path was listed after
   two attempts, and the clock gates added since made it worse. The one routed
-  layout, of the barrel build before the gating, met both corners with +1.468 ns
-  setup and +0.134 ns hold slack; the layout of this tree was started and
-  stopped for time.
+  layouts of both builds of this tree meet both corners, with +0.184 ns and
+  +0.289 ns of setup slack and +0.061 ns and +0.068 ns of hold slack.
 - Energy and idle power miss their limits after two attempts. With every
   register group gated, the barrel build takes 152.9 nJ per road (limit 50 nJ)
   and 6.49 mW idle (limit 0.4 mW) at the typical corner. The MAC arrays take
   87.5 nJ of each road, because no operand isolation is built. The ingest takes
   4.4 mW of the idle power; about half of the idle power is switching power,
   most likely the clock net to some 740 clock-gate cells and the free-running
-  crossing counter copies. The figures come from the synthesized netlist with
-  ideal clocks, not from a routed one.
+  crossing counter copies. On the routed netlist of the barrel build, with its
+  clock tree and wires, the figures are 272.4 nJ and 21.84 mW, of which the
+  clock tree takes 5.2 mW in idle.
 - `make coverage` has not completed a full run, because the machine was
   loaded, so it is not in CI and no coverage figure of the whole suite exists.
   A partial run (two top-level tests and four unit tests) gave 97.6% of lines
@@ -201,9 +205,17 @@ measured on the tree before the clock gates and the third-review fixes.
   `stuck_lane`).
 - A corrected single-bit error in a waiting FIFO head is not written back, so a
   second upset in the same word makes it uncorrectable.
-- Sign-off is not done: the equivalence proof of a routed netlist, the end-cap
-  layout, upsets repeated on the routed netlist, a gate-level test started from
-  unknown values and the energy of the routed netlist.
+- Sign-off is not done: the equivalence proof of a routed netlist, upsets
+  repeated on the routed netlist and a gate-level test started from unknown
+  values. The layouts were checked by the router's own DRC only, without the
+  kit's KLayout deck, LVS or a derated extraction at the slow corner.
+- The routed layouts leave slew violations on inputs of the second SRAM macro
+  (up to 0.51 ns against 0.38 ns on 124 pins of the barrel build and 0.90 ns
+  against 0.60 ns on 18 pins of the end-cap build). Most are tied BIST, mask and
+  port-B data pins, but address, enable and port-A data pins are among them. One
+  SRAM output (`B_DOUT[19]` of the second macro, barrel) drives 0.07 pF
+  against its limit of 0.06 pF. The tie cells and drivers sit outside the 40 um
+  macro halo. The layout report does not check these limits.
 - The synthesis lint reports about 130 races per build (SV-258) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
   that lint, and the simulators order the gated edge correctly.
