@@ -63,9 +63,12 @@ SPEF is read at both corners.
 3. Results
 ==========
 
-The figures of the layouts of this tree are given in the following table. The
-slacks are the worst of every path group, with the clock tree propagated and
-the extracted wires.
+The figures of the layouts of the tree before the last power changes (the
+quieted ingest layers and the gated result entries of the fault manager) are
+given in the following table. The slacks are the worst of every path group,
+with the clock tree propagated and the extracted wires. A layout of the present
+tree reached global routing in both builds and was stopped there, so no routed
+figure of it exists.
 
 ======================================  ==============  ==============  ==============
 Figure                                  Barrel          End-cap         Pass
