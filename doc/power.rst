@@ -237,6 +237,24 @@ the next group in the parameter store is the scrubber's code register, which is
 clocked at every read (20 uW). Note that the ingest moved by 91 uW with no change
 of its RTL, which gives the spread between two netlists of one design.
 
+3.2 This tree
+-------------
+
+With both sets of changes, ``make power-barrel`` on this tree gives the figures
+of the following table (same windows, synthesized netlist).
+
+==============================  ============  ========  ============
+Figure                          Barrel, typ   Limit     Barrel, slow
+==============================  ============  ========  ============
+Energy per road                 136.4 nJ      50 nJ     109.5 nJ
+Idle power                      2.93 mW       0.4 mW    2.50 mW
+==============================  ============  ========  ============
+
+The MAC arrays take 87.8 nJ of the road and the ingest 1.96 mW of the idle
+power. Both limits are missed. The end-cap build and the routed netlist of
+this tree were not measured, so the figures of section 4 belong to the tree
+before these changes.
+
 4. Routed netlist
 =================
 

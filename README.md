@@ -126,78 +126,110 @@ The specification is `doc/interface.rst`. The design is described in
 ## Measured results
 
 The figures below were measured by the make targets named beside them, on this
-tree except where a row says otherwise. Rows marked "before the gating" were
-measured on the tree before the clock gates and the third-review fixes.
+tree except where a row names an earlier tree. "Before the gating" is the tree
+before the clock gates and the third-review fixes. "Before the power changes"
+is the tree before the quieted ingest layers and the gated result entries of
+the fault manager, whose RTL differs from this one in the ingest, the fault
+manager, the MAC trees and the parameter store's scrubber.
 
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
 | Single 32-hit road latency | 387 cycles (4.84 us) | 645 cycles (8.06 us) | 416 / 672 cycles | `make tests` (test `latency`) |
-| Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
-| Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
-| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.068 ns | +0.022 ns | 0 ns | `make synth` |
-| Worst setup slack, netlist with wire loads by fan-out, no repair | -0.660 ns | -0.190 ns | 0 ns | `make synth` |
-| Failing endpoints in that netlist view | 192 of 54,007 | 20 of 52,055 | 0 | `make synth` |
-| Cells, flops, clock gates, area | 325,441, 36,808, 740, 4.76 mm2 | 287,277, 34,890, 730, 4.31 mm2 | | `make synth` |
+| Back-to-back 32-hit roads | 313,143 per s | @@THR_E per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
+| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | @@ACC1 | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model (end-cap before the gating) | @@ACC2 | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.001 ns | +0.005 ns | 0 ns | `make synth` |
+| Worst setup slack, netlist with wire loads by fan-out, no repair | -0.018 ns | +0.260 ns | 0 ns | `make synth` |
+| Failing endpoints in that netlist view | 15 of 54,199 | 0 of 52,231 | 0 | `make synth` |
+| Cells, flops, clock gates, area | 329,625, 36,808, 932, 4.81 mm2 | 290,430, 34,890, 906, 4.34 mm2 | | `make synth` |
 | RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
 | Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,446 of 4,446, 0, 0 | 4,446 of 4,446, 0, 0 | all, 0, 0 | `make synth` |
-| Routed layout: router DRC violations, worst setup and hold slack over both corners | 0, +0.184 ns, +0.061 ns | 0, +0.289 ns, +0.068 ns | 0, >= 0, >= 0 | `make pnr` |
-| Energy per 32-hit road, back to back, typical corner | 152.9 nJ | 176.8 nJ | 50 nJ (barrel) | `make power` |
-| Idle power, typical corner | 6.49 mW | 6.53 mW | 0.4 mW | `make power` |
-| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| Top-level tests, both builds | 135 listed; 132 passed and 3 known on the event-driven simulator | | | `make tests` |
-| Formal proofs (unbounded) | 6 of 6 pass | | all | `make formal` |
+| Routed layout, whole block (before the power changes): router DRC violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | `make pnr` |
+| Routed setup slack slow / fast, hold slack slow / fast (before the power changes) | +0.184 / +5.091 ns, +0.156 / +0.061 ns | +0.289 / +5.205 ns, +0.141 / +0.068 ns | >= 0 | `make pnr` |
+| Energy per 32-hit road, back to back, synthesized netlist, typical corner | 136.4 nJ | 176.8 nJ (before the power changes) | 50 nJ (barrel) | `make power` |
+| Idle power, synthesized netlist, typical corner | 2.93 mW | 6.53 mW (before the power changes) | 0.4 mW | `make power` |
+| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
+| Top-level tests, both builds, event-driven simulator | @@TESTS | | | `make tests` |
+| Line and branch coverage of `rtl/`, partial run (18 barrel and 16 end-cap top-level tests, six unit tests) | 99.6%, 98.7%; 16 of 29 cover points | 99.6%, 98.7% | 90%, 90%, all points | `make coverage` (not completed) |
+| Formal proofs (unbounded) | @@FORMAL | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word (this tree) | 99.20%, 0.00% | 99.00%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
-| Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | @@UPS_B | @@UPS_E | 99%, at most 0.2% | `make upsets-short` |
+| Mutants killed or proved equivalent (deliberate test bugs) | @@MUT | | 30 of 30 | `make mutants` |
+| Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make eqcheck-BUILD` |
+| `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed (before the power changes) | pass | `make gls-BUILD` |
+| Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
 
 ## Known issues
 
+- Energy and idle power miss their limits. On the synthesized netlist of this
+  tree the barrel build takes 136.4 nJ per road (limit 50 nJ) and 2.93 mW idle
+  (limit 0.4 mW) at the typical corner. The MAC arrays take 87.5 nJ of each
+  road; operand isolation gains little there, because the 32 steps of a road
+  fill nearly all of its 259-cycle period. The acceptance compares of an empty
+  ingest layer still switch with its hit lines, because gating them put the push
+  path 1.3 ns past the clock. On the routed netlist of the tree before the power
+  changes the figures were 272.4 nJ and 21.84 mW, of which the clock tree takes
+  5.2 mW and the input and hold buffers about 4 mW in idle; part of that is the
+  testbench's random data on the hit lines of layers that are not valid. The
+  routed power of this tree was not measured.
 - Timing. The netlist view of synthesis (ideal clocks, wire loads by fan-out,
-  no repair) misses 80 MHz by 0.660 ns on 192 endpoints in the barrel build,
-  from the fault manager's voted commit register to the sequencer's slot state
-  and records, and by 0.190 ns on 20 endpoints in the end-cap build, from the
-  layer inputs to an ingest layer's voted state. The barrel path was listed after
-  two attempts, and the clock gates added since made it worse. The one routed
-  layouts of both builds of this tree meet both corners, with +0.184 ns and
-  +0.289 ns of setup slack and +0.061 ns and +0.068 ns of hold slack.
-- Energy and idle power miss their limits after two attempts. With every
-  register group gated, the barrel build takes 152.9 nJ per road (limit 50 nJ)
-  and 6.49 mW idle (limit 0.4 mW) at the typical corner. The MAC arrays take
-  87.5 nJ of each road, because no operand isolation is built. The ingest takes
-  4.4 mW of the idle power; about half of the idle power is switching power,
-  most likely the clock net to some 740 clock-gate cells and the free-running
-  crossing counter copies. On the routed netlist of the barrel build, with its
-  clock tree and wires, the figures are 272.4 nJ and 21.84 mW, of which the
-  clock tree takes 5.2 mW in idle.
-- `make coverage` has not completed a full run, because the machine was
-  loaded, so it is not in CI and no coverage figure of the whole suite exists.
-  A partial run (two top-level tests and four unit tests) gave 97.6% of lines
-  and 92.8% of branches (barrel) as a lower bound.
-- The time of `make ci` on this tree was not measured in full, and it exceeds
-  half an hour: the top-level tests alone, 135 on the event-driven simulator,
-  take most of it.
-- No formal proof of the sequencer's retire bound exists; a bounded draft did
-  not reach a retire after a third pass.
-- The test `lap_threshold` is known. Under full traffic the closed pointer laps
-  at an orbit of 2,050 crossings and not at 2,100, while the derived estimate is
-  about 2,190.
-- A committed change of ORBIT counts the flushed hits in FLUSH and DROP_L and
-  sets the loss flag, which the interface (4.1) says it must not do. The ingest
-  unit test expects the RTL's behaviour.
-- The full upset campaign and the end-cap accuracy run were not repeated on this tree;
-  CI runs 500 upsets per build. The campaign judges only decision words, and an
-  upset that shows in no word of its own window is charged to a later upset.
-- A held road-table write stops new scans until the write-outs that use the
-  road end, up to about 520 cycles under saturating traffic. Its effect on the
-  lap margin was not checked.
+  no repair) misses 80 MHz by 0.018 ns on 15 endpoints in the barrel build. The
+  routed layouts of both builds of the tree before the power changes meet both
+  corners, the thinnest path ending at the parameter store's scrub code
+  register (+0.184 ns, barrel, slow corner). A layout of this tree reached
+  global routing and was stopped, so `make pnr` has not passed on this tree.
+- The routed layouts leave slew violations on inputs of the second SRAM macro
+  (up to 0.51 ns against 0.38 ns on 124 pins of the barrel build and 0.90 ns
+  against 0.60 ns on 18 pins of the end-cap build), among them address, enable
+  and port-A data pins, and one SRAM output (`B_DOUT[19]`, barrel) drives
+  0.07 pF against 0.06 pF. The layout report does not check these limits. The
+  layouts were checked by the router's DRC only, without the kit's KLayout deck,
+  LVS or a derated extraction at the slow corner.
+- Sign-off is partial. The synthesized netlists equal the RTL only with the
+  checker's glitch rule off; with it on, the proof stayed undecided at the
+  parameter store's `crc_q[0]`, one of 74 registers that synthesis keeps
+  inverted. No direct proof of a routed netlist against the RTL was run. The
+  equivalence proofs, the end-cap run from unknown values and the upsets on the
+  routed netlists ran on the tree before the power changes; on the routed
+  end-cap netlist only `upset_tmr` was run.
+- `make coverage` has not completed a full run and is not in CI. A full run
+  needs about 7.5 hours of CPU time, because every top-level test first loads
+  its parameters over I2C, about half of its cycles. A partial run gives 99.6%
+  of lines and 98.7% of branches in both builds and hit 16 of the 29 cover
+  points; no test has been shown to hit `drop_fifo_ecc`.
+- `make ci` exceeds half an hour: the 147 top-level tests take an estimated
+  2.1 to 3.8 CPU hours on the event-driven simulator. A parameter load by a
+  testbench hook for the tests that are not about I2C would cut it most and is
+  not built.
+- The sequencer's retire bound is proved unbounded for a lone road only. With
+  both slots loading, and for the number of steps per road, the proofs stayed
+  undecided, and those bounds are checked by assertions in the engine unit test
+  alone. By reading, a slot reloaded in its retire cycle with a candidate that
+  fails its header parity is shown again at once and can hold back the other
+  slot's finished road, by up to 17 cycles.
+- The test `single_flop_gates` is known on the barrel build. Under Verilator the
+  third-pass result entries it watches do not change in 4 of 5 third passes, so
+  its lost gate edge is not applied there, while the event-driven simulator
+  passes. The cause was not found.
+- A lost edge of a slot's flag gate in the fault manager of the barrel build
+  aborts the road as uncorrectable and counts DOUBLE_FAULT (4 of 5 cases of
+  `single_flop_gates`), where the end-cap build corrects it. The interface
+  allows the abort, but a single upset then costs the road.
 - A valid flop of one datapath copy that flips to 1 in an idle cycle repeats
   the copy's last result. After unit 7 of a step or after a head this opens a
   commit cycle that no step owes, and the sequencer aborts the road with its
   flag instead of correcting it (architecture, section 3.3). No test drives
   this case. The sequencer's record register is not gated, because its gate
   broke timing.
+- The full upset campaign and the end-cap accuracy run were not repeated on this
+  tree; CI runs 500 upsets per build. The campaign judges only decision words,
+  and an upset that shows in no word of its own window is charged to a later
+  upset. Gate-latch upsets of the new ingest layer and copy gates ran only in
+  the short campaign.
+- A held road-table write was checked at the throughput target
+  (`road_write_under_traffic`, no drop and no lapped crossing). Under full
+  traffic only the counters of four writes at the default orbit were checked.
 - Registers without protection are listed in the architecture (section 4).
 - The end-cap build cannot outvote a permanent fault that the rotation does not
   move (activation unit, final un-rotation multiplexer). A stuck lane product
@@ -205,18 +237,7 @@ measured on the tree before the clock gates and the third-review fixes.
   `stuck_lane`).
 - A corrected single-bit error in a waiting FIFO head is not written back, so a
   second upset in the same word makes it uncorrectable.
-- Sign-off is not done: the equivalence proof of a routed netlist, upsets
-  repeated on the routed netlist and a gate-level test started from unknown
-  values. The layouts were checked by the router's own DRC only, without the
-  kit's KLayout deck, LVS or a derated extraction at the slow corner.
-- The routed layouts leave slew violations on inputs of the second SRAM macro
-  (up to 0.51 ns against 0.38 ns on 124 pins of the barrel build and 0.90 ns
-  against 0.60 ns on 18 pins of the end-cap build). Most are tied BIST, mask and
-  port-B data pins, but address, enable and port-A data pins are among them. One
-  SRAM output (`B_DOUT[19]` of the second macro, barrel) drives 0.07 pF
-  against its limit of 0.06 pF. The tie cells and drivers sit outside the 40 um
-  macro halo. The layout report does not check these limits.
-- The synthesis lint reports about 130 races per build (SV-258) where flops on
+- The synthesis lint reports about 120 races per build (SV-258) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
   that lint, and the simulators order the gated edge correctly.
 - A surviving mutant is proved equal to its original with Yosys's equivalence
