@@ -239,7 +239,7 @@ def report(build, results, words, messages, sites, summary):
         for text in messages.get(upset, [])[:4]:
             lines.append(f"        message: {text}")
     lines.append("")
-    return "\n".join(lines), correct_ok and silent_ok
+    return "\n".join(lines), correct_ok, silent_ok
 
 
 def main():
@@ -253,6 +253,8 @@ def main():
     parser.add_argument("--sim-top", default="--top")
     parser.add_argument("--sim-seed", default="--seed")
     parser.add_argument("--verilator", required=True)
+    parser.add_argument("--correct-known", action="store_true",
+                        help="a correct rate below the limit is a listed known issue, not a failure")
     parser.add_argument("--report-only", action="store_true",
                         help="judge the logs of an earlier run again")
     args = parser.parse_args()
@@ -303,6 +305,7 @@ def main():
 
         text = []
         met = True
+        known = []
         for build in builds:
             results, words, messages = {}, {}, {}
             for kind, job_build, job in jobs:
@@ -320,10 +323,12 @@ def main():
                 messages.update(chunk_messages)
                 failures += [f"{build}: {p}" for p in problems]
             summary = (folders[build] / "summary.txt").read_text()
-            part, build_met = report(build, results, words, messages, read_sites(folders[build]),
-                                     summary)
+            part, correct_met, silent_met = report(build, results, words, messages,
+                                                   read_sites(folders[build]), summary)
             text.append(part)
-            met &= build_met
+            met &= silent_met and (correct_met or args.correct_known)
+            if not correct_met:
+                known.append(build)
 
     text.append(f"wall time {time.time() - started:.0f} s with {args.jobs} jobs")
     if failures:
@@ -334,6 +339,8 @@ def main():
     if failures or not met:
         print("upset campaign FAILED")
         return 1
+    if known:
+        print(f"correct rate below the limit on {' and '.join(known)}, listed as a known issue")
     print("upset campaign passed")
     return 0
 

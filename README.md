@@ -135,7 +135,7 @@ manager, the MAC trees and the parameter store's scrubber.
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
 | Single 32-hit road latency | 387 cycles (4.84 us) | 645 cycles (8.06 us) | 416 / 672 cycles | `make tests` (test `latency`) |
-| Back-to-back 32-hit roads | 313,143 per s | @@THR_E per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
+| Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
 | Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | @@ACC1 | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
 | Decisions agreeing with the float model (end-cap before the gating) | @@ACC2 | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
 | Worst setup slack at 80 MHz, slow corner, layout estimate | +0.001 ns | +0.005 ns | 0 ns | `make synth` |
@@ -151,11 +151,11 @@ manager, the MAC trees and the parameter store's scrubber.
 | Energy per road and idle power, routed netlist with its clock tree and wires, typical corner (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
 | Top-level tests, both builds, event-driven simulator | @@TESTS | | | `make tests` |
 | Line and branch coverage of `rtl/`, partial run (18 barrel and 16 end-cap top-level tests, six unit tests) | 99.6%, 98.7%; 16 of 29 cover points | 99.6%, 98.7% | 90%, 90%, all points | `make coverage` (not completed) |
-| Formal proofs (unbounded) | @@FORMAL | | all | `make formal` |
+| Formal proofs (unbounded) | 10 of 10 pass (the sequencer bound for a lone road) | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
 | Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | @@UPS_B | @@UPS_E | 99%, at most 0.2% | `make upsets-short` |
-| Mutants killed or proved equivalent (deliberate test bugs) | @@MUT | | 30 of 30 | `make mutants` |
+| Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make eqcheck-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed (before the power changes) | pass | `make gls-BUILD` |
 | Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
@@ -222,6 +222,15 @@ manager, the MAC trees and the parameter store's scrubber.
   flag instead of correcting it (architecture, section 3.3). No test drives
   this case. The sequencer's record register is not gated, because its gate
   broke timing.
+- The short upset campaign (500 per build, `make upsets-short`) of this tree
+  ends at 98.60% correct on the barrel build, below the 99% of the
+  requirements, with no silent wrong word. Of the 7 upsets that did not end
+  correct, 5 hit a candidate-pool header (`header_q`, parity only, so the road
+  is aborted with its flag) and 2 an event buffer of the road builder
+  (`event_q`, parity only, so the event is dropped and a word is missing). The
+  draw of 500 differs from the last one because the site table changed. The
+  short campaign reports its correct rate as this known miss and still fails on
+  a silent wrong word, a hang or an unfinished chunk.
 - The full upset campaign and the end-cap accuracy run were not repeated on this
   tree; CI runs 500 upsets per build. The campaign judges only decision words,
   and an upset that shows in no word of its own window is charged to a later
