@@ -198,8 +198,9 @@ manager, the MAC trees and the parameter store's scrubber.
   its parameters over I2C, about half of its cycles. A partial run gives 99.6%
   of lines and 98.7% of branches in both builds and hit 16 of the 29 cover
   points; no test has been shown to hit `drop_fifo_ecc`.
-- `make ci` exceeds half an hour: the 147 top-level tests take an estimated
-  2.1 to 3.8 CPU hours on the event-driven simulator. A parameter load by a
+- `make ci` exceeds half an hour. In a run of this tree on 8 cores beside other
+  work, the 147 top-level tests alone took 55 minutes, and the accuracy run and
+  the short campaign ran longer still. A parameter load by a
   testbench hook for the tests that are not about I2C would cut it most and is
   not built.
 - The sequencer's retire bound is proved unbounded for a lone road only. With
