@@ -58,20 +58,20 @@ endef
 # Synthesized netlist against the RTL
 # -----------------------------------------------------------------------------
 
-# eqcheck-BUILD proves the synthesized netlist against the RTL and the routed
-# netlist against the synthesized one. eqcheck-routed-BUILD proves the routed
+# equivalence-BUILD proves the synthesized netlist against the RTL and the routed
+# netlist against the synthesized one. equivalence-routed-BUILD proves the routed
 # netlist against the RTL directly, which takes as long as the first proof.
-.PHONY: equivalence eqcheck-synth eqcheck-routed eqcheck-layout
-equivalence: $(addprefix eqcheck-,$(SYNTH_BUILDS))
-eqcheck-synth: $(addprefix eqcheck-synth-,$(SYNTH_BUILDS))
-eqcheck-routed: $(addprefix eqcheck-routed-,$(SYNTH_BUILDS))
-eqcheck-layout: $(addprefix eqcheck-layout-,$(SYNTH_BUILDS))
+.PHONY: equivalence equivalence-synth equivalence-routed equivalence-layout
+equivalence: $(addprefix equivalence-,$(SYNTH_BUILDS))
+equivalence-synth: $(addprefix equivalence-synth-,$(SYNTH_BUILDS))
+equivalence-routed: $(addprefix equivalence-routed-,$(SYNTH_BUILDS))
+equivalence-layout: $(addprefix equivalence-layout-,$(SYNTH_BUILDS))
 
-$(addprefix eqcheck-,$(SYNTH_BUILDS)): eqcheck-%: eqcheck-synth-% eqcheck-layout-%
+$(addprefix equivalence-,$(SYNTH_BUILDS)): equivalence-%: equivalence-synth-% equivalence-layout-%
 
 # Synthesis runs again with the reference and stages written beside the
 # netlist. The netlist is compared with that of synth-BUILD when one exists.
-eqcheck-synth-%:
+equivalence-synth-%:
 	@rm -rf $(EQ_DIR)/$*/synth
 	@mkdir -p $(EQ_DIR)/$*/synth/in
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CLOCK_GATING=$(SYNTH_CLOCK_GATING) \
@@ -92,11 +92,11 @@ eqcheck-synth-%:
 # Routed netlist against the RTL
 # -----------------------------------------------------------------------------
 
-# The reference and stages of eqcheck-synth-BUILD are hard-linked, since the
+# The reference and stages of equivalence-synth-BUILD are hard-linked, since the
 # checker takes no symbolic link.
-eqcheck-routed-%:
+equivalence-routed-%:
 	@[ -f "$(ROUTED_NETLIST_$*)" ] || { echo "no routed netlist of $*: $(ROUTED_NETLIST_$*)"; exit 1; }
-	@[ -s $(EQ_DIR)/$*/synth/in/reference.v ] || { echo "run eqcheck-synth-$* first"; exit 1; }
+	@[ -s $(EQ_DIR)/$*/synth/in/reference.v ] || { echo "run equivalence-synth-$* first"; exit 1; }
 	@rm -rf $(EQ_DIR)/$*/routed
 	@mkdir -p $(EQ_DIR)/$*/routed/in
 	cp -al $(EQ_DIR)/$*/synth/in/stages $(EQ_DIR)/$*/synth/in/reference.v \
@@ -112,8 +112,8 @@ eqcheck-routed-%:
 
 # Layout keeps every flop of the synthesized netlist under its name, so the
 # registers are paired one to one and the proof is combinational. With
-# eqcheck-synth-BUILD it carries the routed netlist back to the RTL.
-eqcheck-layout-%:
+# equivalence-synth-BUILD it carries the routed netlist back to the RTL.
+equivalence-layout-%:
 	@[ -f "$(ROUTED_NETLIST_$*)" ] || { echo "no routed netlist of $*: $(ROUTED_NETLIST_$*)"; exit 1; }
 	@[ -f $(SYNTH_DIR)/$*/lul_$*.v ] || { echo "run synth-$* first"; exit 1; }
 	@rm -rf $(EQ_DIR)/$*/layout
