@@ -966,10 +966,10 @@ targets are listed in the following table. They run outside CI.
 ========================  ==================================================================
 Target                    Check
 ========================  ==================================================================
-``eqcheck-synth-BUILD``   the synthesized netlist equals the RTL
-``eqcheck-layout-BUILD``  the routed netlist equals the synthesized netlist, flop by flop
-``eqcheck-BUILD``         both of the above, which carry the routed netlist to the RTL
-``eqcheck-routed-BUILD``  the routed netlist equals the RTL, in one proof as long as the first
+``equivalence-synth-BUILD``   the synthesized netlist equals the RTL
+``equivalence-layout-BUILD``  the routed netlist equals the synthesized netlist, flop by flop
+``equivalence-BUILD``         both of the above, which carry the routed netlist to the RTL
+``equivalence-routed-BUILD``  the routed netlist equals the RTL, in one proof as long as the first
 ``gls-BUILD``             ``throughput`` on the synthesized netlist from unknown values,
                           with the control outputs known after reset
 ``gls-upsets-BUILD``      ``upset_tmr``, ``upset_param_scrub`` and ``gls_weight_upset`` on
@@ -1042,7 +1042,7 @@ rule, because ``crc_q[0]`` of the parameter store had no partner in the
 reference. That flop is one of 74 that synthesis keeps inverted. The second
 proof compared 44 outputs, 616 pins of the two RAM macros and the inputs of
 every flop, with the registers free and an x of the RTL allowed any value. Each
-proof was run in the folder of ``eqcheck-synth-BUILD`` with its job file, in
+proof was run in the folder of ``equivalence-synth-BUILD`` with its job file, in
 two steps (synthesis, then the checker) rather than as one make call. The paired
 proofs of the routed netlists compared 113,304 points (barrel) and 107,520
 (end-cap). The routed netlists lack 3 and 2 flops of the synthesized ones, which
@@ -1092,7 +1092,7 @@ the h lanes multiply by zero in the first step.
   neither proof, and the reason the rule stayed undecided at ``crc_q[0]`` was
   not found.
 - The routed netlist is proved against the RTL through the synthesized netlist.
-  A direct proof (``eqcheck-routed-BUILD``) was not run, because the proof
+  A direct proof (``equivalence-routed-BUILD``) was not run, because the proof
   against the RTL takes over half an hour on this machine.
 - The gate-level runs have no timing. One traffic test per build was run from
   x, so the check of the control outputs covers that test's reset and traffic

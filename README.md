@@ -108,7 +108,7 @@ TMR or datapath copy (`pnr/report.py`). The results of a build are kept in
 the routed netlist of a finished layout. The layout is described in
 `doc/layout.rst`.
 
-`make eqcheck-BUILD` proves the synthesized netlist of a build equal to its RTL
+`make equivalence-BUILD` proves the synthesized netlist of a build equal to its RTL
 and the routed netlist equal to the synthesized one, flop by flop, which
 together carry the routed netlist to the RTL. `make gls-BUILD` runs the test
 `throughput` on the synthesized netlist from unknown values with the kit's cell
@@ -156,7 +156,7 @@ manager, the MAC trees and the parameter store's scrubber.
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
 | Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 98.60% (known miss), 0.00% | not finished in the run of this note | 99%, at most 0.2% | `make upsets-short` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
-| Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make eqcheck-BUILD` |
+| Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed (before the power changes) | pass | `make gls-BUILD` |
 | Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
 
