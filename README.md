@@ -136,8 +136,8 @@ manager, the MAC trees and the parameter store's scrubber.
 |---|---|---|---|---|
 | Single 32-hit road latency | 387 cycles (4.84 us) | 645 cycles (8.06 us) | 416 / 672 cycles | `make tests` (test `latency`) |
 | Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads (barrel before the power changes, end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
-| Decisions agreeing with the float model (barrel before the power changes, end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
 | Worst setup slack at 80 MHz, slow corner, layout estimate | +0.001 ns | +0.005 ns | 0 ns | `make synth` |
 | Worst setup slack, netlist with wire loads by fan-out, no repair | -0.018 ns | +0.260 ns | 0 ns | `make synth` |
 | Failing endpoints in that netlist view | 15 of 54,199 | 0 of 52,231 | 0 | `make synth` |
@@ -154,7 +154,7 @@ manager, the MAC trees and the parameter store's scrubber.
 | Formal proofs (unbounded) | 10 of 10 pass (the sequencer bound for a lone road) | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 98.60% (known miss), 0.00% | not finished in the run of this note | 99%, at most 0.2% | `make upsets-short` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 98.60% (known miss), 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed (before the power changes) | pass | `make gls-BUILD` |
@@ -199,8 +199,8 @@ manager, the MAC trees and the parameter store's scrubber.
   of lines and 98.7% of branches in both builds and hit 16 of the 29 cover
   points; no test has been shown to hit `drop_fifo_ecc`.
 - `make ci` exceeds half an hour. In a run of this tree on 8 cores beside other
-  work, the 147 top-level tests alone took 55 minutes, and the accuracy run and
-  the short campaign ran longer still. A parameter load by a
+  work, the 147 top-level tests alone took 55 minutes, and the whole run took
+  3,750 s. A parameter load by a
   testbench hook for the tests that are not about I2C would cut it most and is
   not built.
 - The sequencer's retire bound is proved unbounded for a lone road only. With
