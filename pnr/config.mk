@@ -37,6 +37,12 @@ export PLACE_DENSITY        = 0.62
 export HOLD_SLACK_MARGIN    = 0.2
 export TNS_END_PERCENT      = 100
 
+# Repair slew and load with a margin, because the routed wires to the second
+# pool macro add load that the estimate before routing does not see. The
+# routed limits are checked by the layout report.
+export SLEW_MARGIN          = 30
+export CAP_MARGIN           = 30
+
 # Decap cells break rule M1.b of the kit's sign-off deck, so fill only.
 export USE_FILL             = 1
 export FILL_CELLS           = sg13g2_fill_1 sg13g2_fill_2

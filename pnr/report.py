@@ -185,10 +185,17 @@ need(not halo_intruders, f"{len(halo_intruders)} cells inside a macro halo, firs
 # -----------------------------------------------------------------------------
 
 slack = {}
+limits = {}
 figure = None
 for line in (run / "signoff.log").read_text().splitlines():
     fields = line.split()
-    if line.startswith("figure "):
+    if line.startswith("figure max_"):
+        figure = None
+        parsed = len(fields) == 3 and re.fullmatch(r"-?[0-9.]+(e[-+]?[0-9]+)?", fields[2])
+        need(parsed, f"unparsed electrical limit figure: {line}")
+        if parsed:
+            limits[fields[1]] = float(fields[2])
+    elif line.startswith("figure "):
         figure = fields[1]
     elif figure and len(fields) == 2 and re.fullmatch(r"-?[0-9.]+", fields[1]):
         slack[figure] = min(slack.get(figure, float("inf")), float(fields[1]))
@@ -197,6 +204,11 @@ for line in (run / "signoff.log").read_text().splitlines():
 for name in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
     need(name in slack, f"{name} slack missing from signoff.log")
     need(slack.get(name, -1.0) >= 0.0, f"negative {name} slack {slack.get(name)}")
+for name in ("max_slew_violations", "max_capacitance_violations", "max_fanout_slack"):
+    need(name in limits, f"{name} missing from signoff.log")
+for name in ("max_slew_violations", "max_capacitance_violations"):
+    need(limits.get(name, 1) == 0, f"{name.replace('_', ' ')}: {limits.get(name)}")
+need(limits.get("max_fanout_slack", -1) >= 0, f"negative max fanout slack {limits.get('max_fanout_slack')}")
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -295,6 +307,7 @@ lines = [f"layout {args.build}",
          f"(synthesis {synth_datapath[0]}, {synth_datapath[1]})",
          f"  run time           {runtime // 60} min" if runtime is not None else "  run time           missing"]
 lines += [f"  {name:<18} {slack[name]:+.3f} ns" for name in sorted(slack)]
+lines += [f"  {name:<18} {limits[name]:g}" for name in sorted(limits)]
 lines += [f"FAIL {text}" for text in failures]
 (run / "summary.txt").write_text("\n".join(lines) + "\n")
 print("\n".join(lines))

@@ -37,4 +37,12 @@ foreach corner {slow fast} {
 }
 report_checks -path_delay max -scenes slow -format end -group_path_count 5
 report_checks -path_delay min -scenes fast -format end -group_path_count 5
-report_check_types -max_slew -max_capacitance -violators
+
+# Electrical limits of the cells and macro pins, counted over both corners. The
+# violators follow for the log.
+puts "figure max_slew_violations [sta::max_slew_violation_count]"
+puts "figure max_capacitance_violations [sta::max_capacitance_violation_count]"
+# The fanout violation count crashes this analyzer, so the worst fanout slack
+# stands for it.
+puts "figure max_fanout_slack [sta::max_fanout_check_slack]"
+report_check_types -max_slew -max_capacitance -max_fanout -violators
