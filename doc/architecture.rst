@@ -655,3 +655,111 @@ Gate                             Registers                                Opened
                                  CLEAR                                    RELOAD or CLEAR
 ===============================  =======================================  ============================================
 
+
+6. Clocks and power
+===================
+
+The energy limits of the requirements (50 nJ per barrel road, 0.4 mW idle, on
+the routed netlist) leave no room for a clock tree that toggles while the block
+waits. The clock is therefore distributed in two levels. The free-running clock
+``clk_i`` drives a few dozen sinks, and every other register sits behind a root
+gate of its unit, so the routed tree behind a closed root stands still.
+
+6.1 Free clock
+--------------
+
+Only the registers of the following table see every edge of ``clk_i``.
+
+==================================  ==================================================
+Registers                           Reason
+==================================  ==================================================
+Reset synchronizer                  must run while the block is in reset
+I2C synchronizers and filters       must see every bus change
+Crossing counter and its phase      voted, the time base of the ingest
+Entry register of each layer        behind a gate opened by its own ``layer_valid_i``
+Shared tick                         paces the scrubber and the TMR refresh
+Wake registers                      the registered wake terms of the root gates
+Root gates                          one data root and three copy roots per unit
+==================================  ==================================================
+
+6.2 Root gates
+--------------
+
+Each unit builds its roots from ``clk_i`` with ``lul_clock_gate``. The data root
+(``u_root_gate``) clocks the unit's leaf gates and unprotected registers. Three
+copy roots (``g_copy_root[k].u_copy_root_gate``) clock the copies of the unit's
+``lul_tmr_reg`` instances through their copy-clock inputs, one root per copy, so
+one upset gate latch reaches one copy only. Each datapath copy's MAC array and
+activation unit have roots of their own. The leaf gates keep their enables and
+every gated register keeps its hold multiplexer, so an extra edge from any gate
+reloads the register's own value.
+
+A root opens while its unit has work: an input valid, an operation under way, a
+pending host access, a scrub or refresh tick, or reset. A wake term that is
+known a cycle ahead is registered on the free clock. Where a registered wake
+term opens the copy roots it is held in three flops, and copy k's root takes
+flop k, never a shared flop. The data root takes their vote. A term that cannot
+be known ahead, such as a hit on a layer input, drives its gate directly. A root
+that opens too often costs power only. A root that stays closed must never cost
+a load that no check catches, which is why every wake term of a copy root is
+voted or triplicated.
+
+6.3 Shared tick
+---------------
+
+One interval timer in ``lul_top`` pulses the scrub tick every SCRUB cycles, and a
+second counter pulses the TMR refresh strobe every 256 scrub ticks. The
+scrubber takes one word per tick and has no timer of its own. Both counters are
+plain registers, because an upset moves one tick and nothing else. At the reset
+value of SCRUB (255) a sweep of both banks takes 0.37 ms and a refresh of every
+TMR copy comes every 0.82 ms, so in idle the parameter store and the copy roots
+open for one cycle at a time, a few hundred times per millisecond.
+
+6.4 Ingest entry stage
+----------------------
+
+A root enabled one cycle ahead would lose the hits of the first cycle after an
+idle spell, because no register knows they are coming. Each layer therefore
+has an entry register on the free clock behind a gate opened directly by its
+``layer_valid_i`` bit. The hit is judged against the counter and the closed
+pointer of the cycle in which it is presented, and the verdict is registered
+with it. Closes, flushes and clears reach the layers one cycle later by the
+same stage, so the acceptance rules of the interface specification (section 4)
+are unchanged. While no layer holds a hit and no event is pending, only the
+voted crossing counter moves. The closed pointer and span are then implicit,
+marked by one voted tracking bit, and are loaded again with the first hit.
+Hit lines that change while their valid is low reach only the inputs of the
+entry registers, which is why the interface asks senders to hold them steady.
+
+6.5 Energy budget
+-----------------
+
+Under traffic every root is open, so the energy per road comes from the
+datapath. The routed energy of a barrel road is budgeted by unit in the
+following table, which sums to the limit of 50 nJ. The measured routed figures
+of the tree before the root gates are given beside it. The power estimate
+document gives the figures of the current tree and ``make power-routed-BUILD``
+prints each unit against its budget.
+
+==========================  ==========  ==============================  ==========================================
+Unit                        Budget      Routed, before the root gates   Basis of the budget
+==========================  ==========  ==============================  ==========================================
+MAC arrays, both copies     21.0 nJ     109.1 nJ                        24,672 products at 0.85 pJ with trees
+Parameter store             6.0 nJ      37.7 nJ                         514 row decodes at 11.7 pJ
+Clock tree                  6.0 nJ      36.7 nJ                         open roots only, 256 cycles per road
+Activation, both copies     4.0 nJ      14.8 nJ
+Layout buffers, top level   4.0 nJ      27.2 nJ
+Ingest                      3.0 nJ      24.5 nJ                         32 hits and one event
+Fault manager               3.0 nJ      10.3 nJ
+Road builder and pool       2.0 nJ      7.3 nJ
+Sequencer, output, control  1.0 nJ      4.0 nJ
+Sum                         50.0 nJ     271.6 nJ
+==========================  ==========  ==============================  ==========================================
+
+The MAC array budget assumes that only the weight operand switches within a
+step. The activation is held for the whole step, so its Booth recoding is done
+once per step and each lane adds shifted copies of the weight. Weights stay in
+two's complement in the banks, because an 8-bit sign-magnitude code has no
+-128. The parameter store budget assumes that each copy's row multiplexer and
+decoders sit beside its lanes and that the row bus holds still when no issue
+reads.

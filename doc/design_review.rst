@@ -183,3 +183,43 @@ TR-11    MIN_HITS = 8, and an upset of bit 3 makes it 0 and raises the   medium 
          candidates are queued later with config_error clear, so words
          built on the upset value leave unflagged.
 =======  ==============================================================  ========  ===============================================================  ==============================================
+
+4. Review of the power change
+=============================
+
+The change to a clock hierarchy, a quiet idle and a lower-energy datapath
+(architecture, section 6) was reviewed by one reviewer who had the
+requirements, the power estimate, the architecture and interface descriptions
+and the change. The findings are given in the following table.
+
+=======  ==============================================================  ========  ===============================================================  ==============================================
+Id       Failing case                                                    Severity  Fix                                                              Covering test or run
+=======  ==============================================================  ========  ===============================================================  ==============================================
+P-1      Entry registers behind a root gate enabled a cycle ahead. After critical  One entry gate per layer on the free clock, opened directly by   ``idle_first_hit`` (every layer in the first
+         a long idle all 32 layers present one road's hits for one                 its ``layer_valid_i`` bit.                                       cycle after 10,000 idle cycles, after reset
+         cycle, the root is closed, and the hits vanish without a count                                                                             and in a bunch-reset cycle)
+         or a word. The same holds after reset and at an empty layer in
+         a bunch-reset cycle.
+P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_window_one``, ``entry_bunch_reset``,
+         a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   ``entry_orbit_commit``, ``unit-ingest``
+         as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.
+         out-of-phase bunch-reset cycle is counted late instead of
+         flushed, and one in an ORBIT-commit cycle sets the loss flag.
+P-3      Idle cannot reach 0.4 mW while the voted crossing counter,      high      Closed pointer and span implicit while nothing is pending. The   ``make power-routed-BUILD``, idle window with
+         closed pointer and span move every crossing (355 uW                       interface asks senders to hold hit lines steady while valid is   steady and with random hit lines
+         synthesized) beside 55 uW of leakage, and on the routed                   low. Idle is measured that way and the random-line figure is
+         netlist the input and hold buffers of randomly toggling hit               printed beside it.
+         lines draw about 4 mW.
+P-4      Per road, the routed units that the change leaves alone         high      A routed energy budget per unit that sums to 50 nJ               ``make power-routed-BUILD``, roads window,
+         (parameter store 37.7, activation 14.8, fault manager 10.3,               (architecture, section 6.5), with work on the parameter fetch    each unit against its budget
+         road builder 7.3, sequencer 4.0 nJ) exceed 50 nJ before the               path, the clock tree under traffic and the activation as well
+         MAC arrays, clock tree and ingest are counted.                            as the MAC arrays. A miss is listed with its split.
+P-5      Sign-magnitude weight storage cannot hold -128. A weight of     high      Weights stay in two's complement in the banks. A per-lane        ``weight_min`` (-128 on every lane, both
+         0x80 reads as -0, both copies agree, and the score is silently            conversion only where a measurement shows that it pays.          builds), ``make model`` (a set with -128)
+         wrong.
+=======  ==============================================================  ========  ===============================================================  ==============================================
+
+The reviewer also noted that every legal SCRUB value sweeps both banks within
+0.37 ms, and that longer scrub and refresh intervals widen the window for a
+second upset without changing the outcome of a single upset. The interface
+specification states both intervals and the reasoning.
