@@ -363,7 +363,18 @@ define power_run
 	done; \
 	for job in $$jobs; do wait $$job || status=1; done; \
 	[ -z "$$status" ] || { tail -20 $(2)/sta_*.log; exit 1; }
-	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(4) $(if $(5),--routed)
+endef
+
+# The judged windows hold the hit lines of idle layers steady, as the
+# interface asks of a sender. A second run with random lines on idle layers
+# gives the idle figure beside it.
+POWER_STEADY    := +STEADY_LINES
+POWER_RANDOM    := $(filter-out +POWER_ROADS%,$(POWER_WINDOWS))
+
+# build, folder, windows, routed results folder
+define power_report
+	$(PYTHON) dv/power/power.py --build $(1) --dir $(2) --windows $(3) $(if $(4),--routed) \
+	  $(if $(filter roads,$(3)),--random-dir $(2)-random)
 endef
 
 power_netlist = $(if $(2),$(2)/6_final.v,$(SYNTH_DIR)/$(1)/lul_$(1).v)
@@ -374,10 +385,13 @@ power:
 	$(MAKE) -j2 $(addprefix power-,$(CONFIGS))
 
 power-reset-%: synth-%
-	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET),idle)
+	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET) $(POWER_STEADY),idle)
+	$(call power_report,$*,$(POWER_DIR)/reset-$*,idle)
 
 power-%: synth-%
-	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS),idle roads)
+	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads)
+	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
+	$(call power_report,$*,$(POWER_DIR)/$*,idle roads)
 
 # -----------------------------------------------------------------------------
 # Power of the routed netlist, outside CI
@@ -393,7 +407,9 @@ power-routed-%:
 	@for file in 6_final.v 6_final.sdc 6_final.spef; do \
 	  [ -s $(call pnr_results,$*)/$$file ] || { echo "$(call pnr_results,$*)/$$file missing, run make pnr-$* first"; exit 1; }; \
 	done
-	$(call power_run,$*,$(POWER_DIR)/routed-$*,$(POWER_WINDOWS),idle roads,$(call pnr_results,$*))
+	$(call power_run,$*,$(POWER_DIR)/routed-$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads,$(call pnr_results,$*))
+	$(call power_run,$*,$(POWER_DIR)/routed-$*-random,$(POWER_RANDOM),idle,$(call pnr_results,$*))
+	$(call power_report,$*,$(POWER_DIR)/routed-$*,idle roads,$(call pnr_results,$*))
 
 # -----------------------------------------------------------------------------
 # Layout of both builds, outside CI

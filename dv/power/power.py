@@ -21,6 +21,20 @@ JUDGED_CORNER = "typ"
 
 GROUPS_SHOWN = 15
 
+# Routed energy budget of a barrel road by unit (architecture, section 6.5).
+# Units not named here count in the last row.
+BUDGET = [
+    ("MAC arrays", ("lul_mac_array",), 21.0e-9),
+    ("parameter store", ("lul_param_store",), 6.0e-9),
+    ("clock tree", ("clock tree",), 6.0e-9),
+    ("activation", ("lul_activation",), 4.0e-9),
+    ("buffers, top level", ("top",), 4.0e-9),
+    ("ingest", ("lul_ingest",), 3.0e-9),
+    ("fault manager", ("lul_fault_manager",), 3.0e-9),
+    ("road builder, pool", ("lul_road_builder", "lul_candidate_queue"), 2.0e-9),
+    ("sequencer, control", (), 1.0e-9),
+]
+
 
 def fail(message):
     sys.exit(f"power.py: {message}")
@@ -119,6 +133,8 @@ def main():
     parser.add_argument("--windows", nargs="+", default=["idle", "roads"], choices=("idle", "roads"))
     parser.add_argument("--routed", action="store_true",
                         help="flat routed netlist with extracted wires and a clock tree")
+    parser.add_argument("--random-dir", type=Path,
+                        help="run whose idle window had random lines on idle layers")
     args = parser.parse_args()
 
     log = args.dir / "gate.log"
@@ -159,6 +175,9 @@ def main():
                        + (verdict(energy, target, 'nJ', 1e9) if judged else ""))
         out.append(f"  {idle_name:<20} {idle_total * 1e3:9.3f} mW "
                    + (verdict(idle_total, IDLE_POWER_TARGET, 'mW', 1e3) if judged else ""))
+        if args.random_dir:
+            random_total = window_power(args.random_dir, "idle", corner, args.routed)[0]
+            out.append(f"  {'random hit lines':<20} {random_total * 1e3:9.3f} mW      not judged")
         out.append("")
 
     out.append(f"{'Unit':<22}" + "".join(f" {'road nJ':>9} {'idle uW':>9}" for _ in CORNERS))
@@ -170,6 +189,18 @@ def main():
             for c in CORNERS))
     out.append(f"{'total':<22}" + "".join(
         f" {road[c][0] * per_road * 1e9:9.2f} {idle[c][0] * 1e6:9.1f}" for c in CORNERS))
+
+    if roads and target is not None:
+        named = {unit for _, members, _ in BUDGET for unit in members}
+        by_unit = road[JUDGED_CORNER][1]
+        out += ["", f"Energy per road against the budget, {JUDGED_CORNER}", "",
+                f"{'Budget line':<22} {'road nJ':>9} {'budget':>9}"]
+        for name, members, budget in BUDGET:
+            share = sum(value for unit, value in by_unit.items()
+                        if (unit in members) or (not members and unit not in named))
+            energy = share * per_road
+            out.append(f"{name:<22} {energy * 1e9:9.2f} {budget * 1e9:9.2f}  "
+                       + ("met" if energy <= budget else "MISSED"))
 
     idle_groups, road_groups = idle[JUDGED_CORNER][2], road[JUDGED_CORNER][2]
     out += ["", f"Register groups with the highest idle power, {JUDGED_CORNER}", "",
