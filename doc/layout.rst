@@ -54,6 +54,8 @@ Macro power grid            routed DEF, special nets                            
 TMR copy flops              routed netlist against the counts of synthesis          none lost
 Datapath copy flops         routed netlist against the register record of           equal per copy
                             synthesis
+Maximum slew, capacitance   OpenSTA on the routed netlist, both corners, the        no violation,
+and fanout                  limits of the cell and macro libraries                  fanout slack >= 0
 ==========================  ======================================================  =====================
 
 The slow corner is 1.08 V and 125 C, the fast corner 1.32 V and -40 C (SRAM
@@ -109,11 +111,14 @@ its time is the sum of its stage times. The end-cap time is the wall time of
 4. Limits
 =========
 
-The slew and capacitance limits of the libraries are reported by
-``pnr/signoff.tcl`` but not checked. Both builds leave slew violations on
-inputs of the second SRAM macro, whose drivers and tie cells sit outside the
-halo. Most of these pins are tied, but address, enable and port-A data pins
-are among them. The violations are listed in the following table.
+The layout of the tree before the power changes was routed while the slew and
+capacitance limits were reported but not checked. Both builds left slew
+violations on inputs of the second SRAM macro, whose drivers and tie cells sit
+outside the halo. Most of these pins are tied, but address, enable and port-A
+data pins are among them. The violations are listed in the following table.
+The repair before and after global routing now works to a margin of 30% on
+slew and capacitance (``SLEW_MARGIN`` and ``CAP_MARGIN``), and the report fails
+on any violation. No layout has been routed with these settings yet.
 
 ============================  ======================  ======================
 Limit                         Barrel                  End-cap
