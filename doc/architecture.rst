@@ -490,22 +490,20 @@ pointer, the valid flag and the check state (running flag, issue flag and word
 counter) are held in ``lul_tmr_reg``. The CRC, its expected value and the check's
 double-error flag are plain flops, because an upset there can only fail a check.
 
-The scrubber reads one word every SCRUB cycles and registers the word's
-corrected code. It writes the code back in the next cycle. The banks have one
-write port, so a write-back waits for a cycle in which the host writes no other
-word, and the next read waits with it. A host write to the same word in the read
-cycle or in the write-back cycle drops the write-back, because the host merged its
-byte into data that its own decoder had corrected. The read and write addresses,
-the pending flag are held in one ``lul_tmr_reg`` and the timer apart from them, so
-only the timer loads every cycle while the scrubber waits. The corrected word is
-held as a code word, so an upset of that register writes back a single-bit error
-that the next pass corrects, never a different valid word. SCRUB_CORRECTED
-counts at the read, also when the write-back is dropped.
+The scrubber reads one word at every scrub tick of the top level and registers
+the word's corrected code. It writes the code back in the next cycle. The banks
+have one write port, so a write-back waits for a cycle in which the host writes
+no other word, and a tick that meets the wait is kept in a due flag and read in
+the next cycle. A host write to the same word in the read cycle or in the
+write-back cycle drops the write-back, because the host merged its byte into data
+that its own decoder had corrected. The read and write addresses, the pending
+flag and the due flag are held in one ``lul_tmr_reg``, which loads only at a tick
+and in the cycles of a write-back. The corrected word is held as a code word, so
+an upset of that register writes back a single-bit error that the next pass
+corrects, never a different valid word. SCRUB_CORRECTED counts at the read, also
+when the write-back is dropped.
 
-The timer is split into two ``lul_tmr_reg`` instances of four bits, and each loads
-only when its next value differs from the voted one. With SCRUB at 16 or below the
-upper half never moves, so only the lower 12 copy flops are clocked while the
-block waits. The write-back encoder is fed the decoded word only when it has a
+The write-back encoder is fed the decoded word only when it has a
 single-bit error, and zero otherwise, so it does not switch on the clean reads
 of every interval. The bank pointer and the valid flag share one ``lul_tmr_reg``,
 because they load together at a passing check.
@@ -556,9 +554,15 @@ load only on their enable. The MAC arrays, activation units and road builder sit
 behind coarse ``lul_clock_gate`` instances that close while nothing is in flight,
 and the engine's stage registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
-them. They load on their enable and on a refresh strobe every 64 cycles. A load
+them. They load on their enable and on the refresh strobe. A load
 in a refresh cycle stores the new value, because the refresh writes the voted
 value only in cycles without a load.
+
+The top level holds the shared tick on the free clock. An interval timer of
+eight bits ends an interval every SCRUB cycles, or every 256 cycles while SCRUB
+is 0, and gives the scrubber its tick. A second counter of eight bits counts the
+intervals and gives the refresh strobe at the end of every 256th. Both are plain
+counters, because an upset of them only moves a tick or a refresh.
 
 The protection map is built as the architecture gives it. SECDED covers the
 FIFO entries and the waiting FIFO heads, the parameter words and the output
@@ -612,8 +616,8 @@ same stage, so a clear still meets the increments of its own cycle. Each of the
 56 counters has its own saturating adder. The high byte of a counter is latched
 with the counter's number when the low byte is read.
 
-CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed every 64
-cycles. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
+CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed by the
+strobe. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
 even-parity bit each. A write stores the parity of its own field only, so a
 failing field keeps the error until it is written again. The configuration error
 is registered from the OR of the failing fields and the road builder's

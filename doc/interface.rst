@@ -28,7 +28,7 @@ Field                  Barrel            End-cap
 ``queue_depth``        16                16
 ``elastic_depth``      8                 8
 ``output_depth``       4                 4
-``refresh_period``     64                64
+``refresh_ticks``      256               256
 =====================  ================  ================
 
 The top level is ``lul_top #(.Cfg(lul_pkg::LulCfgBarrel))`` or
@@ -318,14 +318,47 @@ is read and counted in PARAM_SINGLE. A double-bit error in a word read for a roa
 aborts the road, which gives a word with param_error set, score and decision zero,
 and counts PARAM_DOUBLE.
 
-A scrubber reads one word every SCRUB cycles, walking words 0 to 57 of bank 0 and
-then of bank 1, both banks at all times. SCRUB = 0 stops it. A word with a
-single-bit error is written back corrected and counted in SCRUB_CORRECTED. A word
-with a double-bit error is left as it is, counted in SCRUB_DOUBLE and sets
-STATUS.PARAM_DOUBLE. The scrubber never delays a road or a host access. When the
-host writes a byte of a word after the scrubber read that word and before its
-write-back, the write-back is dropped and the host's byte is kept. A scrubber
-write-back is never refused, because it leaves the value of the word as it was.
+A scrubber reads one word at every scrub tick, walking words 0 to 57 of bank 0
+and then of bank 1, both banks at all times. A word with a single-bit error is
+written back corrected and counted in SCRUB_CORRECTED. A word with a double-bit
+error is left as it is, counted in SCRUB_DOUBLE and sets STATUS.PARAM_DOUBLE. The
+scrubber never delays a road or a host access. When the host writes a byte of a
+word after the scrubber read that word and before its write-back, the write-back
+is dropped and the host's byte is kept. A scrubber write-back is never refused,
+because it leaves the value of the word as it was.
+
+6.4 Scrub tick and refresh
+--------------------------
+
+One interval timer gives a scrub tick every SCRUB cycles. SCRUB takes every value
+from 0 to 255 and resets to 255. SCRUB = 0 stops the scrubber, and the timer then
+runs over 256 cycles. Every 256 intervals the timer also gives the refresh
+strobe, which writes the voted value back into every copy of every register held
+in three copies. A SCRUB written below the count of the running interval ends
+that interval at once. The resulting times are given in the following table, at
+80 MHz.
+
+==========================  ==================  ===================  ======================
+Figure                      Cycles              SCRUB = 255 (reset)  SCRUB = 16
+==========================  ==================  ===================  ======================
+Sweep of both banks         116 x SCRUB         29,580 (0.37 ms)     1,856 (23 us)
+Refresh of every TMR copy   256 x SCRUB         65,280 (0.82 ms)     4,096 (51 us)
+==========================  ==================  ===================  ======================
+
+With SCRUB = 0 the refresh comes every 65,536 cycles (0.82 ms). The refresh
+interval is therefore within 1 ms at every value of SCRUB, and SCRUB needs no
+limit for it.
+
+A single upset is masked by the vote or corrected by SECDED whatever the
+interval. The sweep and refresh intervals only bound the time during which a
+second upset in the same parameter word, or in another copy of the same TMR
+register, would be neither masked nor corrected. For upsets that arrive independently at a rate r per
+bit, a word of b bits takes a second upset within the interval T after its first
+with a chance of about b x r x T. The rate of double upsets is therefore the
+single-upset rate times b x r x T. With T below 1 ms this factor is the chance
+of an upset of the same word within 1 ms, which is small wherever single upsets
+of one word are rare on that scale. A double-bit error left in a parameter word
+is still detected, and aborts the roads that read it.
 
 7. Fault flags
 ==============
@@ -435,7 +468,7 @@ Address             Name              Access  Contents
 0x000D              ORBIT_HI          RW      ORBIT[11:8] in [3:0], commits ORBIT [0x0D], refused while enabled or if ORBIT < 16
 0x000E              CRC_LO            RW      expected CRC [7:0], staged [0x00]
 0x000F              CRC_HI            RW      expected CRC [15:8], commits the CRC [0x00]
-0x0010              SCRUB             RW      scrub interval in cycles, 0 stops the scrubber [16]
+0x0010              SCRUB             RW      scrub interval in cycles, 0 stops the scrubber (section 6.4) [255]
 0x0011 to 0x00FF    unmapped          --
 0x0100 + 2l         DROP_L            RO      hits of layer l dropped or discarded, l = 0..31
 0x0140              LATE              RO      hits dropped as late

@@ -427,7 +427,7 @@ File                      Code                                          Build   
                           after its 8-cycle hold                                  so the driver never waits
 ``lul_ingest_layer.sv``   head taken from the store while N moves       both      later test ``dr02_closing_hit``, unit test ``ingest``
 ``lul_ingest_layer.sv``   newest crossing held on a refused hit         both      later test ``counters_hits``
-``lul_param_store.sv``    scrubber timer held during a stall            both      later test ``scrub_host_write``
+``lul_param_store.sv``    scrubber tick kept during a stall             both      later test ``scrub_host_write``
 ``lul_road_builder.sv``   reset of the road-table entries               both      later test ``reset_mid_traffic``, not reached by the unit
                                                                                   test ``road``, whose one reset starts at time zero, where
                                                                                   Verilator saw no falling edge, and the data gate stays closed

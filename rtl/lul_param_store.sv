@@ -21,7 +21,7 @@ module lul_param_store
     output param_rsp_t              host_rsp_o,
     input  logic                    reload_i,
     input  logic       [      15:0] crc_expected_i,
-    input  logic       [       7:0] scrub_interval_i,
+    input  logic                    scrub_tick_i,
     input  logic       [ Slots-1:0] slot_busy_i,
     input  logic       [ Slots-1:0] slot_bank_i,
     output logic                    bank_active_o,
@@ -258,7 +258,7 @@ module lul_param_store
   // ==========================================================================
 
   typedef struct packed {
-    logic [7:0] timer;       // cycles since the last read
+    logic       due;         // a tick met a stalled write-back
     logic       read_bank;
     word_addr_t read_word;
     logic       pending;     // a corrected word waits for its write-back
@@ -266,26 +266,9 @@ module lul_param_store
     word_addr_t write_word;
   } scrub_state_t;
 
-  // The interval timer and the read and write-back position are voted apart,
-  // so that only the timer loads every cycle while the scrubber waits. The
-  // upper timer bits are voted apart again and load only when they change.
-  localparam int unsigned PositionWidth = $bits(scrub_state_t) - 8;
-  localparam int unsigned TimerLowWidth = 4;
-
-  typedef logic [PositionWidth-1:0] scrub_position_t;
-  typedef logic [TimerLowWidth-1:0] timer_low_t;
-  typedef logic [7-TimerLowWidth:0] timer_high_t;
-
-  scrub_state_t    scrub_q;
-  scrub_state_t    scrub_d;
-  timer_low_t      scrub_timer_low;
-  timer_high_t     scrub_timer_high;
-  scrub_position_t scrub_position;
-  logic            timer_low_load;
-  logic            timer_high_load;
-  logic            position_load;
-
-  assign scrub_q = {scrub_timer_high, scrub_timer_low, scrub_position};
+  scrub_state_t scrub_q;
+  scrub_state_t scrub_d;
+  logic         scrub_load;
 
   // own multiplexer, decoder and encoder, read every cycle
   code_t                scrub_code;
@@ -316,7 +299,6 @@ module lul_param_store
   );
 
   // schedule and write-back
-  logic scrub_on;
   logic scrub_due;
   logic scrub_read;
   logic scrub_write;
@@ -324,8 +306,7 @@ module lul_param_store
   logic host_hits_read;
   logic host_hits_write;
 
-  assign scrub_on  = (scrub_interval_i != '0);
-  assign scrub_due = scrub_on && (scrub_q.timer >= scrub_interval_i - 8'd1);
+  assign scrub_due = scrub_tick_i | scrub_q.due;
 
   assign host_hits_read  = host_commit && (host_bank_q == scrub_q.read_bank)
                          && (port_word_q == scrub_q.read_word);
@@ -335,22 +316,16 @@ module lul_param_store
   // The banks have one write port. A write-back waits while the host writes
   // another word, and is dropped when the host writes the same word, because
   // the host's word was merged from corrected data and holds a newer byte.
+  // A tick that meets the wait is kept and read in the next cycle.
   assign scrub_stall = scrub_q.pending & host_commit & ~host_hits_write;
   assign scrub_write = scrub_q.pending & ~host_commit;
   assign scrub_read  = scrub_due & ~scrub_stall;
 
   always_comb begin
-    scrub_d = scrub_q;
+    scrub_d     = scrub_q;
+    scrub_d.due = scrub_due & scrub_stall;
 
     if (scrub_q.pending && !scrub_stall) scrub_d.pending = 1'b0;
-
-    if (!scrub_on) begin
-      scrub_d.timer = '0;
-    end else if (scrub_read) begin
-      scrub_d.timer = '0;
-    end else if (!scrub_due) begin
-      scrub_d.timer = scrub_q.timer + 8'd1;
-    end
 
     if (scrub_read) begin
       if (scrub_q.read_word == WordAddrWidth'(LastWord)) begin
@@ -367,44 +342,18 @@ module lul_param_store
     end
   end
 
-  assign timer_low_load  = scrub_d.timer[TimerLowWidth-1:0] != scrub_timer_low;
-  assign timer_high_load = scrub_d.timer[7:TimerLowWidth] != scrub_timer_high;
-  assign position_load   = scrub_read | scrub_q.pending;
+  assign scrub_load = scrub_due | scrub_q.pending;
 
   lul_tmr_reg #(
-      .T         (timer_low_t),
+      .T         (scrub_state_t),
       .ResetValue('0)
-  ) u_scrub_timer (
+  ) u_scrub_state (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .enable_i (timer_low_load),
+      .enable_i (scrub_load),
       .refresh_i(refresh_i),
-      .d_i      (scrub_d.timer[TimerLowWidth-1:0]),
-      .q_o      (scrub_timer_low)
-  );
-
-  lul_tmr_reg #(
-      .T         (timer_high_t),
-      .ResetValue('0)
-  ) u_scrub_timer_high (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (timer_high_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d.timer[7:TimerLowWidth]),
-      .q_o      (scrub_timer_high)
-  );
-
-  lul_tmr_reg #(
-      .T         (scrub_position_t),
-      .ResetValue('0)
-  ) u_scrub_position (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (position_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d[PositionWidth-1:0]),
-      .q_o      (scrub_position)
+      .d_i      (scrub_d),
+      .q_o      (scrub_q)
   );
 
   // The corrected word is held as a code word, so an upset of this register

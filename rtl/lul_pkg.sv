@@ -15,7 +15,7 @@ package lul_pkg;
     int unsigned queue_depth;    // candidate pool entries
     int unsigned elastic_depth;  // entries per elastic FIFO
     int unsigned output_depth;   // decision-word queue entries
-    int unsigned refresh_period; // cycles between TMR refresh strobes
+    int unsigned refresh_ticks;  // scrub ticks between TMR refresh strobes
   } lul_cfg_t;
 
   localparam lul_cfg_t LulCfgBarrel = '{
@@ -25,7 +25,7 @@ package lul_pkg;
     queue_depth:    16,
     elastic_depth:  8,
     output_depth:   4,
-    refresh_period: 64
+    refresh_ticks:  256
   };
 
   localparam lul_cfg_t LulCfgEndcap = '{
@@ -35,7 +35,7 @@ package lul_pkg;
     queue_depth:    16,
     elastic_depth:  8,
     output_depth:   4,
-    refresh_period: 64
+    refresh_ticks:  256
   };
 
   // ==========================================================================

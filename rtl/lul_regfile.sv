@@ -330,7 +330,7 @@ module lul_regfile
       window: 3'd1,
       orbit_length: CrossingWidth'(DefaultOrbit),
       crc_expected: '0,
-      scrub_interval: 8'd16
+      scrub_interval: 8'd255
   };
 
   function automatic field_mask_t field_parity(guarded_t g);

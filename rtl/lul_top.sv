@@ -23,10 +23,15 @@ module lul_top
 );
 
   localparam int unsigned Copies      = Cfg.copies;
-  localparam int unsigned RefreshBits = $clog2(Cfg.refresh_period);
+  localparam int unsigned RefreshBits = $clog2(Cfg.refresh_ticks);
+  localparam int unsigned TimerBits   = 8;
+
+  if (Cfg.refresh_ticks != (1 << RefreshBits)) begin : g_refresh_check
+    $error("lul_top: Cfg.refresh_ticks must be a power of two");
+  end
 
   // ==========================================================================
-  // Reset and refresh
+  // Reset
   // ==========================================================================
 
   logic rst_n;
@@ -37,18 +42,47 @@ module lul_top
     .rst_no(rst_n)
   );
 
-  logic [RefreshBits-1:0] refresh_count_q;
+  // ==========================================================================
+  // Scrub tick and TMR refresh
+  // ==========================================================================
+
+  lul_config_t config_q;
+
+  // SCRUB = 0 stops the scrubber only. The interval then runs for 256 cycles,
+  // so the refresh strobe keeps coming within 1 ms at every SCRUB value.
+  logic [TimerBits-1:0]   scrub_timer_q;
+  logic [RefreshBits-1:0] refresh_tick_q;
+  logic [TimerBits:0]     scrub_interval;
+  logic                   interval_end;
+  logic                   scrub_tick;
   logic                   refresh;
+
+  assign scrub_interval = (config_q.scrub_interval == '0) ? (TimerBits + 1)'(1 << TimerBits)
+                                                          : (TimerBits + 1)'(config_q.scrub_interval);
+
+  // A SCRUB written below the running count ends the interval at once.
+  assign interval_end = ((TimerBits + 1)'(scrub_timer_q) + 1'b1) >= scrub_interval;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      refresh_count_q <= '0;
+      scrub_timer_q <= '0;
+    end else if (interval_end) begin
+      scrub_timer_q <= '0;
     end else begin
-      refresh_count_q <= refresh_count_q + 1'b1;
+      scrub_timer_q <= scrub_timer_q + 1'b1;
     end
   end
 
-  assign refresh = (refresh_count_q == '1);
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_tick_q <= '0;
+    end else if (interval_end) begin
+      refresh_tick_q <= refresh_tick_q + 1'b1;
+    end
+  end
+
+  assign scrub_tick = interval_end && (config_q.scrub_interval != '0);
+  assign refresh    = interval_end && (refresh_tick_q == '1);
 
   // ==========================================================================
   // Slow control
@@ -56,7 +90,6 @@ module lul_top
 
   lul_reg_req_t    reg_req;
   lul_reg_rsp_t    reg_rsp;
-  lul_config_t     config_q;
   logic            config_error;
   logic            reload;
   lul_road_write_t road_write;
@@ -287,7 +320,7 @@ module lul_top
     .host_rsp_o       (param_rsp),
     .reload_i         (reload),
     .crc_expected_i   (config_q.crc_expected),
-    .scrub_interval_i (config_q.scrub_interval),
+    .scrub_tick_i     (scrub_tick),
     .slot_busy_i      (slot_busy),
     .slot_bank_i      (slot_bank),
     .bank_active_o    (bank_active),
@@ -474,6 +507,8 @@ module lul_top
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // decision port
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -488,5 +523,6 @@ module lul_top
   assert property (@(posedge clk_i) !rst_n |-> !decision_valid_o && !sda_oe_o && !alarm_o)
   else $error("port active in reset");
 `endif
+  // verilator coverage_on
 
 endmodule

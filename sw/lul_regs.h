@@ -93,9 +93,12 @@
 #define LUL_RESET_ORBIT_HI          0x0Du
 #define LUL_RESET_CRC_LO            0x00u
 #define LUL_RESET_CRC_HI            0x00u
-#define LUL_RESET_SCRUB             0x10u
+#define LUL_RESET_SCRUB             0xFFu
 #define LUL_RESET_ROAD              0x00u
 #define LUL_RESET_PARAM             0x00u
+
+/* scrub ticks of SCRUB cycles (256 at SCRUB = 0) between TMR refreshes */
+#define LUL_REFRESH_TICKS           256u
 
 /* ============================================================================
  * Bit fields

@@ -26,7 +26,7 @@ module lul_candidate_queue_formal
       queue_depth: 8,
       elastic_depth: 8,
       output_depth: 4,
-      refresh_period: 64
+      refresh_ticks: 256
   };
   localparam int unsigned Entries = Cfg.queue_depth;
   localparam int unsigned OccupancyWidth = $clog2(Entries + 1);

@@ -105,7 +105,7 @@ package lul_tb_control_tests_pkg;
       16'h000D: e = '{"ORBIT_HI", AccessRw, 8'h0D, 8'h0F, 0, 15};
       16'h000E: e = '{"CRC_LO", AccessRw, 8'h00, 8'hFF, 0, 255};
       16'h000F: e = '{"CRC_HI", AccessRw, 8'h00, 8'hFF, 0, 255};
-      16'h0010: e = '{"SCRUB", AccessRw, 8'd16, 8'hFF, 0, 255};
+      16'h0010: e = '{"SCRUB", AccessRw, 8'd255, 8'hFF, 0, 255};
       default: begin
         if (address >= RegCounterBase && address < RegCounterEnd) begin
           int index = int'(address - RegCounterBase) / 2;
@@ -1347,7 +1347,9 @@ package lul_tb_control_tests_pkg;
   // Parameter upsets deposited into the banks: the scrubber corrects single
   // errors and counts double ones, roads correct on the read or abort
   class test_param_faults extends lul_control_test;
-    localparam int Sweep = 2 * BankWords * ResetScrub;
+    // A short interval keeps the sweeps of this test within its run time.
+    localparam int Interval = 16;
+    localparam int Sweep = 2 * BankWords * Interval;
 
     function new(lul_env env);
       super.new(env);
@@ -1363,6 +1365,7 @@ package lul_tb_control_tests_pkg;
 
       bring_up(8, 0, 1);
       random_roads(4);
+      env.write_reg(RegScrub, 8'(Interval));
       env.set_enable(1'b1);
       shadow = !env.active_bank;
 
@@ -1410,7 +1413,7 @@ package lul_tb_control_tests_pkg;
       lul_log::check(value == 0, $sformatf("ROADS_ABORTED %0d with a single error", value));
 
       // then the scrubber writes it back, and roads read it clean
-      env.write_reg(RegScrub, 8'(ResetScrub));
+      env.write_reg(RegScrub, 8'(Interval));
       env.wait_cycles(2 * Sweep);
       counter("SCRUB_CORRECTED", value);
       lul_log::check(value == 2, $sformatf("SCRUB_CORRECTED %0d, expected 2", value));

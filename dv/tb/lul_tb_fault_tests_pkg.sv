@@ -451,8 +451,13 @@ package lul_tb_fault_tests_pkg;
   endclass
 
   // A copy upset in the cycle of the refresh strobe is restored by it, so a
-  // later upset of another copy of the same register is masked as well
+  // later upset of another copy of the same register is masked as well. SCRUB
+  // is set to 1 so that the strobe comes every 256 cycles.
   class test_tmr_refresh extends lul_fault_test;
+    localparam int Interval = 1;
+    localparam int Period = RefreshTicks * Interval;
+    localparam int RefreshLast = Period - 1;
+
     function new(lul_env env);
       super.new(env);
     endfunction
@@ -460,7 +465,7 @@ package lul_tb_fault_tests_pkg;
     // The copies are compared by tb_faults while channel 0 names the register
     task automatic pair(string label, lul_fault_target_e target, int index, int bit_a);
       arm(0, target, FmRefresh, 0, index, bit_a, -1, 0, -1, -1, -1, RefreshLast);
-      wait_applied(0, 200, {label, " before the refresh"});
+      wait_applied(0, Period + 20, {label, " before the refresh"});
       env.wait_cycles(3);
       lul_log::check(env.vif.tmr_differ === 1'b0, {label, ": copy 0 not restored by the refresh"});
       disarm(0);
@@ -468,15 +473,14 @@ package lul_tb_fault_tests_pkg;
       wait_applied(0, 10, {label, " after the refresh"});
       env.wait_cycles(2);
       lul_log::check(env.vif.tmr_differ === 1'b1, {label, ": upset of copy 1 not seen"});
-      env.wait_cycles(70);
+      env.wait_cycles(Period + 6);
       lul_log::check(env.vif.tmr_differ === 1'b0, {label, ": copy 1 not restored by the refresh"});
       disarm(0);
     endtask
 
-    localparam int RefreshLast = 63;
-
     task automatic body();
       start_up();
+      env.write_reg(RegScrub, 8'(Interval));
       one_road();
       pair("pool busy bits", FtBusy, 0, 5);
       pair("committed h of slot 0", FtCommittedH, 0, 15);

@@ -73,7 +73,8 @@ package lul_tb_pkg;
   localparam int ResetThreshold = 8'h80;
   localparam int ResetMinHits   = 8;
   localparam int ResetWindow    = 1;
-  localparam int ResetScrub     = 16;
+  localparam int ResetScrub     = 255;
+  localparam int RefreshTicks   = 256;  // scrub ticks between refresh strobes
 
   // fault and scrubber counters
   // verilog_format: off
@@ -130,7 +131,7 @@ package lul_tb_pkg;
     FmNow,      // at the next falling edge
     FmLoad,     // delay falling edges after a load that passes the filters
     FmMatch,    // once the entry named by value is found
-    FmRefresh,  // when the refresh counter reads delay
+    FmRefresh,  // when the cycle of the refresh period reads delay
     FmStuck     // target held at value while requested
   } lul_fault_mode_e;
 

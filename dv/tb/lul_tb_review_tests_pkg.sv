@@ -474,17 +474,48 @@ package lul_tb_review_tests_pkg;
   // ==========================================================================
 
   // THRESHOLD, CONTROL and ROAD_r are written so that the commit falls in
-  // each of the 64 phases of the refresh strobe, and read back. Bytes of one
-  // transfer are 576 cycles apart, a multiple of 64, so CONTROL and THRESHOLD
-  // of one transfer commit in the same phase. Each transfer starts one cycle
-  // later in the strobe period than the one before.
+  // each of the 64 cycles around the refresh strobe, and read back. SCRUB is
+  // set to 1, so the strobe comes every 256 cycles. Bytes of one transfer are
+  // 576 cycles apart, and CONTROL and THRESHOLD, four bytes apart, commit in
+  // the same cycle of the refresh period. The delay from the start of a
+  // transfer to the commit of its first data byte is measured on a write of
+  // ALARM_MASK.
   class test_refresh_collision extends lul_review_test;
+    localparam int Period = RefreshTicks;
+    localparam int ByteCycles = 576;
+    localparam int Phases = 64;
+
+    int commit_delay;
+
     function new(lul_env env);
       super.new(env);
     endfunction
 
-    task automatic start_in_phase(int phase);
-      while ((env.cycle + 1) % 64 != phase) @(posedge env.vif.clk);
+    task automatic measure_commit();
+      bit     acks[$];
+      int     started;
+      int     committed = -1;
+      longint limit;
+      logic [1023:0] previous = env.vif.config_view;
+      started = env.vif.refresh_phase;
+      limit   = env.cycle + 20 * ByteCycles;
+      fork
+        env.write_regs(RegAlarmMask, '{8'h01}, acks);
+        while (env.vif.config_view === previous && env.cycle < limit) @(posedge env.vif.clk);
+      join
+      lul_log::check(env.vif.config_view !== previous, "ALARM_MASK write never committed");
+      committed = env.vif.refresh_phase;
+      commit_delay = (committed - started + Period) % Period;
+      lul_log::note($sformatf("first data byte commits %0d cycles into the refresh period after the start",
+                              commit_delay));
+      env.set_alarm_mask(8'h00);
+    endtask
+
+    // first data byte plus bytes_after commits offset cycles after the strobe
+    task automatic start_for_commit(int offset, int bytes_after);
+      int start = ((Period - 1 + offset - commit_delay - bytes_after * ByteCycles) % Period + Period)
+                  % Period;
+      while (env.vif.refresh_phase != start) @(posedge env.vif.clk);
     endtask
 
     task automatic body();
@@ -493,14 +524,17 @@ package lul_tb_review_tests_pkg;
       int           road;
       start_up();
       env.set_enable(1'b0);
+      env.write_reg(RegScrub, 8'd1);
+      measure_commit();
 
-      for (int phase = 0; phase < 64; phase++) begin
+      for (int phase = 0; phase < Phases; phase++) begin
+        int       offset = phase - Phases / 2;
         bit       enable = phase % 2;
         int       value = (37 * phase + 11) % 256;
         bit [7:0] base = 8'(phase + 20);
         road = 16 + phase % 48;
 
-        start_in_phase(phase);
+        start_for_commit(offset, 0);
         env.write_regs(RegControl, '{8'(enable), 8'h00, 8'h00, 8'h00, 8'(value)}, acks);
         lul_log::check(acks.size() == 5 && acks[0] && acks[4], $sformatf(
                        "phase %0d: CONTROL or THRESHOLD write refused", phase));
@@ -512,7 +546,7 @@ package lul_tb_review_tests_pkg;
                        "phase %0d: THRESHOLD reads 0x%02x after writing 0x%02x", phase, data[4],
                        value));
 
-        start_in_phase(phase);
+        start_for_commit(offset, 3);
         env.write_road(road, base, phase % 16, 1 + phase % 15, 1'b1);
         env.wait_cycles(20);
         env.read_regs(RegRoadBase + 16'(4 * road), 4, data);

@@ -27,7 +27,9 @@
 `define LUL_OUT_QUEUE   `LUL_DUT.u_output
 `define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].entry_q
 `define LUL_CONFIG      `LUL_DUT.u_regfile.guarded_q
-`define LUL_REFRESH     `LUL_DUT.refresh_count_q
+`define LUL_REFRESH     `LUL_DUT.refresh_tick_q
+`define LUL_SCRUB_TIMER `LUL_DUT.scrub_timer_q
+`define LUL_SCRUB       `LUL_DUT.config_q.scrub_interval
 `define LUL_RESET_SYNC  `LUL_DUT.u_reset_sync
 `define LUL_GATE_ROAD   `LUL_DUT.u_road_builder.u_clock_gate.enable_q
 `define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
@@ -319,6 +321,12 @@ module tb_faults
     vif.fault_count[ch]++;
   endfunction
 
+  // cycle of the refresh period, the strobe comes in its last cycle
+  function automatic int refresh_phase();
+    int interval = (`LUL_SCRUB == 0) ? 256 : int'(`LUL_SCRUB);
+    return int'(`LUL_REFRESH) * interval + int'(`LUL_SCRUB_TIMER);
+  endfunction
+
   function automatic void serve(int ch);
     int      target = vif.fault_target[ch];
     int      copy = vif.fault_copy[ch];
@@ -341,7 +349,7 @@ module tb_faults
 
     case (vif.fault_mode[ch])
       FmNow: flip(ch, index);
-      FmRefresh: if (int'(`LUL_REFRESH) == vif.fault_delay[ch]) flip(ch, index);
+      FmRefresh: if (refresh_phase() == vif.fault_delay[ch]) flip(ch, index);
       FmStuck: begin
         poke(target, copy, index, vector_t'(vif.fault_value[ch]));
         if (!done[ch]) vif.fault_count[ch]++;
@@ -527,7 +535,7 @@ module tb_faults
   always @(posedge vif.clk) begin
     cycle++;
     vif.hook_cycle    <= cycle;
-    vif.refresh_phase <= int'(`LUL_REFRESH);
+    vif.refresh_phase <= refresh_phase();
     vif.config_view   <= vector_t'(`LUL_CONFIG);
     if (`LUL_ROAD_ENTRY !== vif.road_entry) begin
       vif.road_entry        <= `LUL_ROAD_ENTRY;

@@ -109,6 +109,7 @@ module tb_i2c;
   logic                             fetch_double;
   logic                             scrub_corrected;
   logic                             scrub_double;
+  logic                             scrub_tick;
   lul_fetch_rsp_t  [Cfg.copies-1:0] fetch_rsp;
 
   lul_i2c_target #(
@@ -168,7 +169,7 @@ module tb_i2c;
       .host_rsp_o     (param_rsp),
       .reload_i       (reload),
       .crc_expected_i (config_q.crc_expected),
-      .scrub_interval_i(config_q.scrub_interval),
+      .scrub_tick_i   (scrub_tick),
       .slot_busy_i    (slot_busy),
       .slot_bank_i    (slot_bank),
       .bank_active_o  (bank_active),
@@ -219,12 +220,21 @@ module tb_i2c;
     status.shadow_held   = shadow_held;
   end
 
-  // refresh strobe as in the top
+  // Scrub tick every SCRUB cycles as in the top, none at 0. The refresh
+  // strobe comes every 64 cycles, more often than in the top.
+  localparam int unsigned RefreshPeriod = 64;
+
   int unsigned refresh_count = 0;
+  int unsigned scrub_count = 0;
+
+  assign scrub_tick = (config_q.scrub_interval != 0) && (scrub_count + 1 >= config_q.scrub_interval);
 
   always @(posedge clk) begin
-    refresh_count <= (refresh_count == Cfg.refresh_period - 1) ? 0 : refresh_count + 1;
-    refresh       <= (refresh_count == Cfg.refresh_period - 1);
+    refresh_count <= (refresh_count == RefreshPeriod - 1) ? 0 : refresh_count + 1;
+    refresh       <= (refresh_count == RefreshPeriod - 1);
+    scrub_count   <= (scrub_count + 1 >= ((config_q.scrub_interval == 0) ? 256
+                                                                          : config_q.scrub_interval))
+                     ? 0 : scrub_count + 1;
   end
 
   // road builder: table of committed entries, writes taken while ready
@@ -293,7 +303,7 @@ module tb_i2c;
         orbit_length: 12'd3564,
         crc_expected: 16'h0000,
         alarm_mask: 8'h00,
-        scrub_interval: 8'd16
+        scrub_interval: 8'd255
     };
     for (int unsigned l = 0; l < Layers; l++) model_counter[AddrDrop+2*l] = 0;
     for (int unsigned a = AddrLate; a < AddrDrop + CounterBytes; a += 2) model_counter[a] = 0;
@@ -614,7 +624,7 @@ module tb_i2c;
     bus_read(AddrControl, 13, data);
     check(same(
           data,
-          '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'd8, 8'd0, 8'd1, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'd16}
+          '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'd8, 8'd0, 8'd1, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'd255}
           ), $sformatf("reset values read %p", data));
     check_config("reset");
   endtask
@@ -997,7 +1007,7 @@ module tb_i2c;
     @(negedge clk);
     check_config("one voted copy upset");
     expect_config_error(1'b0, "voted copy upset");
-    repeat (Cfg.refresh_period + 2) @(negedge clk);
+    repeat (RefreshPeriod + 2) @(negedge clk);
     check(u_regfile.u_voted.copy_q[1] == u_regfile.u_voted.copy_q[0], "refresh repairs the copy");
     write_reg(AddrStatus, 8'hFF, 1'b1);
     model_status = '0;
@@ -1092,8 +1102,8 @@ module tb_i2c;
           "idle: scrubber gate open %0d of %0d cycles", scrub_open, Cycles));
     check(pulse_open <= 2 * (Cycles / 16 + 1), $sformatf(
           "idle: status pulse gate open %0d of %0d cycles", pulse_open, Cycles));
-    check(voted_open >= Cycles / Cfg.refresh_period - 1
-          && voted_open <= Cycles / Cfg.refresh_period + 1, $sformatf(
+    check(voted_open >= Cycles / RefreshPeriod - 1
+          && voted_open <= Cycles / RefreshPeriod + 1, $sformatf(
           "idle: ENABLE and THRESHOLD copy gate open %0d of %0d cycles", voted_open, Cycles));
 
     write_reg(AddrScrub, scrub_before, 1'b1);

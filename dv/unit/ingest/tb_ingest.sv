@@ -11,6 +11,8 @@ module tb_ingest;
   localparam int PrintLimit = 20;
   localparam int EccLayer = 5;
   localparam int Cycles = 4000;
+  // refresh strobe period of this test, shorter than the top level's
+  localparam int RefreshPeriod = 64;
 
   // ==========================================================================
   // Model types
@@ -457,7 +459,7 @@ module tb_ingest;
   // Inputs change just after a rising edge and outputs are checked at the
   // falling edge, where the model takes the same inputs.
   task automatic step();
-    refresh = (cycle_count % int'(Cfg.refresh_period)) == 0;
+    refresh = (cycle_count % RefreshPeriod) == 0;
     @(negedge clk);
     model_step();
     check_outputs();

@@ -37,6 +37,7 @@ module tb_param;
   logic           [       7:0] scrub_interval = 8'd1;
   logic                        scrub_corrected;
   logic                        scrub_double;
+  logic                        scrub_tick;
 
   always #5 clk = ~clk;
 
@@ -56,7 +57,7 @@ module tb_param;
       .host_rsp_o     (host_rsp),
       .reload_i       (reload),
       .crc_expected_i (crc_expected),
-      .scrub_interval_i(scrub_interval),
+      .scrub_tick_i   (scrub_tick),
       .slot_busy_i    (slot_busy),
       .slot_bank_i    (slot_bank),
       .bank_active_o  (bank_active),
@@ -72,12 +73,20 @@ module tb_param;
       .scrub_double_o (scrub_double)
   );
 
-  // refresh strobe as in the top
+  // Scrub tick every scrub_interval cycles as in the top, none at 0. The
+  // refresh strobe comes every 64 cycles, more often than in the top.
+  localparam int unsigned RefreshPeriod = 64;
+
   int unsigned refresh_count = 0;
+  int unsigned scrub_count = 0;
+
+  assign scrub_tick = (scrub_interval != 0) && (scrub_count + 1 >= scrub_interval);
 
   always @(posedge clk) begin
-    refresh_count <= (refresh_count == Cfg.refresh_period - 1) ? 0 : refresh_count + 1;
-    refresh       <= (refresh_count == Cfg.refresh_period - 1);
+    refresh_count <= (refresh_count == RefreshPeriod - 1) ? 0 : refresh_count + 1;
+    refresh       <= (refresh_count == RefreshPeriod - 1);
+    scrub_count   <= (scrub_count + 1 >= ((scrub_interval == 0) ? 256 : scrub_interval))
+                     ? 0 : scrub_count + 1;
   end
 
   // scrubber pulses and write-backs, and the cycle of every read
@@ -713,7 +722,7 @@ module tb_param;
 
     if (meet == MeetRead) begin
       // request in the cycle start_count the read, so the host commits in the read cycle
-      while (!(dut.scrub_q.timer == scrub_interval - 2 && dut.scrub_q.read_bank == bank
+      while (!(scrub_count == scrub_interval - 2 && dut.scrub_q.read_bank == bank
                && dut.scrub_q.read_word == word))
         @(negedge clk);
     end else begin
