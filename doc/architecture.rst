@@ -526,6 +526,14 @@ Gate                        Registers                                       Open
                                                                             fetch valid, scrubber read
 ==========================  ==============================================  ==========================================
 
+These gates and the two bank gates sit behind the root gate ``u_root_gate``,
+which opens for the union of their enables: a host request, a check read, a port
+result or host response, a reload request, a fetch, a scrub tick or a kept one, a
+pending write-back and a status pulse. The three ``lul_tmr_reg`` of the store take
+their copy clocks from the roots ``g_copy_root[k].u_copy_root_gate``, which open
+for a load of the scrubber or check state and for the refresh. Every root also
+opens while the reset is asserted.
+
 3.5 Output
 ----------
 
@@ -544,6 +552,10 @@ which loads while the pulse or its registered value is high. Every queue entry
 has its own clock gate (``g_entry[e].u_clock_gate_entry``), opened by a push to
 that entry, and keeps its hold multiplexer, so that an extra edge from an upset
 gate latch reloads the entry's own code word rather than the word being pushed.
+The entry gates sit behind the root gate ``u_root_gate``, which opens for a
+retire request. The two ``lul_tmr_reg`` take their copy clocks from the three
+roots ``g_copy_root[k].u_copy_root_gate``, which open for a retire request, a
+word in the queue, a loss pulse or its registered value, the refresh and reset.
 
 4. Reset, clocks and protection
 ===============================
@@ -597,12 +609,17 @@ register file has answered, which it does within four cycles, so the answer neve
 adds a wait. The target keeps no state across a reset, and a byte reaches the
 register file only when all eight bits are in.
 
-The synchronizers, the filters, the edge registers and the START and STOP
-detector run on the free clock. The byte engine, the pointer, the request and
-the transmit byte sit behind ``u_clock_gate_engine``, which opens on START, STOP,
-a filtered SCL edge, a request or a response. The SDA driver sits behind
+Only the synchronizers and the filters run on the free clock. The edge
+registers, the START and STOP detector and the two gates below sit behind the
+root gate ``u_root_gate``, which opens while a filtered line differs from its
+edge register, while a condition is being timed, for a request or a response and
+while an SDA change is pending. The first filtered edge of a transfer therefore
+opens the root in the cycle in which the edge registers take it, as they did on
+the free clock. The byte engine, the pointer, the request and the transmit byte
+sit behind ``u_clock_gate_engine``, which opens on START, STOP, a filtered SCL
+edge, a request or a response. The SDA driver sits behind
 ``u_clock_gate_driver``, which opens on START, STOP, a falling SCL edge or a
-pending drive. Outside a transfer both gates are closed.
+pending drive. Outside a transfer all three gates are closed.
 
 5.2 Register file
 -----------------
@@ -636,8 +653,15 @@ ALARM_MASK fails its parity, a mask of zero is used, because an upset of the mas
 could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
 A read of ALARM_MASK still returns the stored value.
 
-Only the gate cells see every clock edge in idle, and the voted ENABLE and
-THRESHOLD copies see the refresh. The 56 counters share one gate per source
+The gates of the following table sit behind the root gate ``u_root_gate``, which
+opens for a request and the cycles that finish it, a change of the status input,
+a registered increment or STATUS bit and a change of the configuration error. An
+increment pulse changes the status input in its cycle and is counted from the
+registered copy in the next, so both cycles are open and no pulse is lost. The
+voted ENABLE and THRESHOLD copies take their clocks from the roots
+``g_copy_root[k].u_copy_root_gate``, which open for any request and for the
+refresh. In idle only the root cells see every clock edge, and the copy roots
+open for the refresh. The 56 counters share one gate per source
 unit rather than one each, to keep the number of gate cells clocked in idle
 small. The registers sit behind the clock gates of the following table and keep
 their enables in their own blocks. Every gate also opens while

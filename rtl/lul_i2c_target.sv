@@ -93,7 +93,24 @@ module lul_i2c_target
   assign scl = line_q[LineScl];
   assign sda = line_q[LineSda];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // ==========================================================================
+  // Root gate
+  // ==========================================================================
+
+  // Only the synchronizer and the filters run on the free clock. The root
+  // opens for a filtered edge, a condition being timed, a register access and
+  // a pending SDA change, which covers every enable behind it.
+  logic bus_wake;
+  logic root_clk;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (bus_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  always_ff @(posedge root_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       scl_prev_q <= 1'b1;
       sda_prev_q <= 1'b1;
@@ -127,7 +144,7 @@ module lul_i2c_target
   assign condition_done = condition_pending_q && scl
                        && (condition_count_q == ConditionBits'(ConditionCycles - 1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge root_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       condition_pending_q <= 1'b0;
       condition_stop_q    <= 1'b0;
@@ -175,7 +192,7 @@ module lul_i2c_target
   // Between SCL edges the engine waits only for the register file, so its gate
   // opens on a condition, an edge, a request or a response.
   lul_clock_gate u_clock_gate_engine (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (start_cond || stop_cond || scl_rise || scl_fall || reg_req_q.valid
                      || reg_rsp_i.valid || !rst_ni),
       .test_enable_i(1'b0),
@@ -324,7 +341,7 @@ module lul_i2c_target
   assign hold_done = (hold_q == HoldBits'(HoldCycles - 1));
 
   lul_clock_gate u_clock_gate_driver (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (start_cond || stop_cond || scl_fall || drive_pending_q || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (driver_clk)
@@ -355,9 +372,19 @@ module lul_i2c_target
   assign sda_oe_o = oe_q;
 
   // ==========================================================================
+  // Wake term
+  // ==========================================================================
+
+  // START, STOP and the SCL edges fall in a filtered edge or a condition.
+  assign bus_wake = (scl != scl_prev_q) || (sda != sda_prev_q) || condition_pending_q
+                 || reg_req_q.valid || reg_rsp_i.valid || drive_pending_q || !rst_ni;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -376,6 +403,11 @@ module lul_i2c_target
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_cond && stop_cond))
   else $error("lul_i2c_target: START and STOP together");
 
+  // the root is open for every edge and condition behind it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (start_cond || stop_cond || scl_rise || scl_fall || sda_edge) |-> bus_wake)
+  else $error("lul_i2c_target: bus event behind a closed root");
+
   // one request per byte, each answered before the target drives SDA
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_q.valid |=> !reg_req_q.valid)
   else $error("lul_i2c_target: request longer than one cycle");
@@ -393,5 +425,6 @@ module lul_i2c_target
   else $error("lul_i2c_target: request outside an addressed transfer");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -64,6 +64,38 @@ module lul_output
   assign pop  = decision_valid_o && decision_ready_i;
 
   // ==========================================================================
+  // Root gates
+  // ==========================================================================
+
+  // The data root clocks the entries and opens for a word coming in. Each TMR
+  // copy has a root of its own, opened for a word in or out, a waiting word,
+  // a loss pulse and the refresh.
+  logic       data_wake;
+  logic       copy_wake;
+  logic       root_clk;
+  logic [2:0] copy_root_clk;
+  logic       loss_pending;
+
+  assign data_wake = retire_i.valid || !rst_ni;
+  assign copy_wake = retire_i.valid || !empty || loss_i || loss_pending || refresh_i || !rst_ni;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (data_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_wake),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
+
+  // ==========================================================================
   // Pointers and sticky loss flag
   // ==========================================================================
 
@@ -71,19 +103,20 @@ module lul_output
   // and every source is delayed alike. A pulse that arrives with a word
   // then belongs to the next word, and one of the cycle before still joins
   // this word.
-  logic loss_pending;
   logic loss_word;
 
   lul_tmr_reg #(
       .T         (logic),
-      .ResetValue(1'b0)
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
   ) u_loss (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (loss_i || loss_pending),
-      .refresh_i(refresh_i),
-      .d_i      (loss_i),
-      .q_o      (loss_pending)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (loss_i || loss_pending),
+      .refresh_i (refresh_i),
+      .d_i       (loss_i),
+      .q_o       (loss_pending)
   );
 
   assign loss_word = control_q.loss || loss_pending;
@@ -99,14 +132,16 @@ module lul_output
 
   lul_tmr_reg #(
       .T         (control_t),
-      .ResetValue(control_t'('0))
+      .ResetValue(control_t'('0)),
+      .CopyClocks(1'b1)
   ) u_control (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (control_load),
-      .refresh_i(refresh_i),
-      .d_i      (control_d),
-      .q_o      (control_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (control_load),
+      .refresh_i (refresh_i),
+      .d_i       (control_d),
+      .q_o       (control_q)
   );
 
   assign empty = (control_q.read_ptr == control_q.write_ptr);
@@ -156,7 +191,7 @@ module lul_output
     assign entry_write = push && (index_t'(control_q.write_ptr) == index_t'(e));
 
     lul_clock_gate u_clock_gate_entry (
-        .clk_i        (clk_i),
+        .clk_i        (root_clk),
         .enable_i     (entry_write),
         .test_enable_i(1'b0),
         .clk_o        (entry_clk)
@@ -204,6 +239,8 @@ module lul_output
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -227,5 +264,6 @@ module lul_output
   else $error("lul_output: decision word parity is odd");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

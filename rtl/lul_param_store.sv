@@ -60,6 +60,35 @@ module lul_param_store
   assign shadow_bank = ~bank_active;
 
   // ==========================================================================
+  // Root gates
+  // ==========================================================================
+
+  // The data root opens for every enable of the gates behind it: a fetch, a
+  // host access, a check, a scrubber read or write-back and the status
+  // pulses. The TMR copies have one root each, opened for their loads and the
+  // refresh.
+  logic       data_wake;
+  logic       copy_wake;
+  logic       root_clk;
+  logic [2:0] copy_root_clk;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (data_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_wake),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
+
+  // ==========================================================================
   // Fetch path
   // ==========================================================================
 
@@ -158,7 +187,7 @@ module lul_param_store
   logic       port_clk;
 
   lul_clock_gate u_clock_gate_port (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((|port_request) || port_valid_q || host_rsp_q.valid || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (port_clk)
@@ -346,14 +375,16 @@ module lul_param_store
 
   lul_tmr_reg #(
       .T         (scrub_state_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_scrub_state (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (scrub_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d),
-      .q_o      (scrub_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (scrub_load),
+      .refresh_i (refresh_i),
+      .d_i       (scrub_d),
+      .q_o       (scrub_q)
   );
 
   // The corrected word is held as a code word, so an upset of this register
@@ -363,7 +394,7 @@ module lul_param_store
   logic  scrub_clk;
 
   lul_clock_gate u_clock_gate_scrub (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (scrub_read),
       .test_enable_i(1'b0),
       .clk_o        (scrub_clk)
@@ -409,7 +440,7 @@ module lul_param_store
     logic bank_clk;
 
     lul_clock_gate u_bank_clock_gate (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((|write_enable[b]) | ~rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (bank_clk)
@@ -474,14 +505,16 @@ module lul_param_store
 
   lul_tmr_reg #(
       .T         (check_state_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_check_state (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (check_load),
-      .refresh_i(refresh_i),
-      .d_i      (check_d),
-      .q_o      (check_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (check_load),
+      .refresh_i (refresh_i),
+      .d_i       (check_d),
+      .q_o       (check_q)
   );
 
   // The CRC, its expected value and the error flag are plain flops. An upset
@@ -489,7 +522,7 @@ module lul_param_store
   logic crc_clk;
 
   lul_clock_gate u_clock_gate_crc (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (reload_i || check_result || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (crc_clk)
@@ -532,14 +565,16 @@ module lul_param_store
 
   lul_tmr_reg #(
       .T         (bank_state_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_bank_state (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (check_pass),
-      .refresh_i(refresh_i),
-      .d_i      ('{valid: 1'b1, active: ~bank_active}),
-      .q_o      (bank_state)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (check_pass),
+      .refresh_i (refresh_i),
+      .d_i       ('{valid: 1'b1, active: ~bank_active}),
+      .q_o       (bank_state)
   );
 
   assign bank_active = bank_state.active;
@@ -586,7 +621,7 @@ module lul_param_store
   // The gate is opened by the fetch valid rather than the decoder outputs,
   // to keep the SECDED decode off the enable path.
   lul_clock_gate u_clock_gate_pulse (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (reload_done_q || reload_failed_q || reload_i || check_result || fetch_valid_any
                      || fetch_single_q || fetch_double_q || scrub_corrected_q || scrub_double_q
                      || scrub_read || !rst_ni),
@@ -633,9 +668,24 @@ module lul_param_store
   assign scrub_double_o    = scrub_double_q;
 
   // ==========================================================================
+  // Wake terms
+  // ==========================================================================
+
+  // A scrubber read falls in a tick or a kept tick, a bank write in a host
+  // result or a pending write-back, and a check result in a port result.
+  assign data_wake = (|port_request) || port_valid_q || host_rsp_q.valid || reload_i
+                  || fetch_valid_any || scrub_due || scrub_q.pending || reload_done_q
+                  || reload_failed_q || fetch_single_q || fetch_double_q || scrub_corrected_q
+                  || scrub_double_q || !rst_ni;
+
+  assign copy_wake = scrub_load || check_load || refresh_i || !rst_ni;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -693,7 +743,17 @@ module lul_param_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(scrub_write && host_commit))
   else $error("lul_param_store: scrubber and host write in the same cycle");
+
+  // the roots are open for every load behind them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((|write_enable) || scrub_read || check_result || (|port_request)) |-> data_wake)
+  else $error("lul_param_store: load behind a closed data root");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (check_pass || check_load || scrub_load)
+                   |-> copy_wake)
+  else $error("lul_param_store: load behind a closed copy root");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -120,6 +120,33 @@ module lul_regfile
     return sum[CountBits] ? '1 : sum[CountBits-1:0];
   endfunction
 
+  // The data root opens for a host access and the cycles that finish it, a
+  // status change, a registered increment or STATUS bit, and a change of the
+  // configuration error. Increments are registered from the status pulses, so
+  // the pulse itself opens the root in its cycle and its registered copy in
+  // the next. ENABLE and THRESHOLD have one root per copy, opened by any host
+  // access and the refresh.
+  logic       data_wake;
+  logic       copy_wake;
+  logic       root_clk;
+  logic [2:0] copy_root_clk;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (data_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_wake),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
+
   // Status is registered before the counters, because the event vectors of
   // ingest arrive late in the cycle and the per-cycle sums would not fit.
   // The clear takes the same stage, so it still meets the increments of its
@@ -133,7 +160,7 @@ module lul_regfile
   logic status_clk;
 
   lul_clock_gate u_clock_gate_status (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((status_i != unit_status_q) || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (status_clk)
@@ -226,7 +253,7 @@ module lul_regfile
 
   for (genvar g = 0; g < Groups; g++) begin : g_counter_group
     lul_clock_gate u_clock_gate_counter (
-        .clk_i        (clk_i),
+        .clk_i        (root_clk),
         .enable_i     (counter_clear_q || group_active[g] || !rst_ni),
         .test_enable_i(1'b0),
         .clk_o        (group_clk[g])
@@ -531,14 +558,16 @@ module lul_regfile
 
   lul_tmr_reg #(
       .T         (voted_t),
-      .ResetValue(VotedReset)
+      .ResetValue(VotedReset),
+      .CopyClocks(1'b1)
   ) u_voted (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (write_accept & voted_load),
-      .refresh_i(refresh_i),
-      .d_i      (voted_d),
-      .q_o      (voted_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (write_accept & voted_load),
+      .refresh_i (refresh_i),
+      .d_i       (voted_d),
+      .q_o       (voted_q)
   );
 
   logic config_load;
@@ -547,7 +576,7 @@ module lul_regfile
   assign config_load = write_accept && (|field_load);
 
   lul_clock_gate u_clock_gate_config (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (config_load || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (config_clk)
@@ -582,7 +611,7 @@ module lul_regfile
   logic stage_clk;
 
   lul_clock_gate u_clock_gate_stage (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((write_accept && (orbit_stage_load || crc_stage_load || (|road_stage_load)))
                      || !rst_ni),
       .test_enable_i(1'b0),
@@ -669,7 +698,7 @@ module lul_regfile
 
   // The error flag and STATUS share one gate.
   lul_clock_gate u_clock_gate_error (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((config_error_d != config_error_q) || config_rise_q || (|status_set)
                      || (|status_clear) || !rst_ni),
       .test_enable_i(1'b0),
@@ -825,7 +854,7 @@ module lul_regfile
   // Access registers load only during a request or in the cycles that finish
   // it, and a pending road write keeps the gate open until it is taken.
   lul_clock_gate u_clock_gate_access (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (reg_req_i.valid || reg_rsp_q.valid || param_req_q.valid || param_rsp_i.valid
                      || road_write_q.valid || reload_q || counter_clear_q || !rst_ni),
       .test_enable_i(1'b0),
@@ -833,9 +862,23 @@ module lul_regfile
   );
 
   // ==========================================================================
+  // Wake terms
+  // ==========================================================================
+
+  // Every write strobe is qualified by the request, and a STATUS clear with it.
+  assign data_wake = (status_i != unit_status_q) || (|group_active) || (|status_set)
+                  || (config_error_d != config_error_q) || config_rise_q || reg_req_i.valid
+                  || reg_rsp_q.valid || param_req_q.valid || param_rsp_i.valid
+                  || road_write_q.valid || reload_q || counter_clear_q || !rst_ni;
+
+  assign copy_wake = reg_req_i.valid || refresh_i || !rst_ni;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -875,7 +918,16 @@ module lul_regfile
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_accept
                    && (field_load[FieldWindow] || field_load[FieldOrbit]) |-> !voted_q.enable)
   else $error("lul_regfile: window or orbit length changed while enabled");
+
+  // the roots are open for every load behind them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (config_load || write_accept || (|status_clear) || counter_clear) |-> data_wake)
+  else $error("lul_regfile: load behind a closed data root");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_accept && voted_load) |-> copy_wake)
+  else $error("lul_regfile: load behind a closed copy root");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -78,6 +78,8 @@ module lul_tmr_reg #(
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -94,5 +96,6 @@ module lul_tmr_reg #(
   else $error("lul_tmr_reg: a load was not stored in %m");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

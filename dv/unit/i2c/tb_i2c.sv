@@ -1083,6 +1083,11 @@ module tb_i2c;
     int unsigned scrub_open = 0;
     int unsigned pulse_open = 0;
     int unsigned voted_open = 0;
+    int unsigned target_root_open = 0;
+    int unsigned register_root_open = 0;
+    int unsigned register_copy_open = 0;
+    int unsigned param_root_open = 0;
+    int unsigned param_copy_open = 0;
 
     write_reg(AddrScrub, 8'd16, 1'b1);
     model_config.scrub_interval = 8'd16;
@@ -1094,6 +1099,11 @@ module tb_i2c;
       scrub_open += u_param_store.u_clock_gate_scrub.enable_q;
       pulse_open += u_param_store.u_clock_gate_pulse.enable_q;
       voted_open += u_regfile.u_voted.g_copy[0].u_clock_gate.enable_q;
+      target_root_open += u_target.u_root_gate.enable_q;
+      register_root_open += u_regfile.u_root_gate.enable_q;
+      register_copy_open += u_regfile.g_copy_root[1].u_copy_root_gate.enable_q;
+      param_root_open += u_param_store.u_root_gate.enable_q;
+      param_copy_open += u_param_store.g_copy_root[2].u_copy_root_gate.enable_q;
     end
 
     check(quiet_open == 0, $sformatf("idle: %0d openings of gates that should stay closed",
@@ -1105,6 +1115,20 @@ module tb_i2c;
     check(voted_open >= Cycles / RefreshPeriod - 1
           && voted_open <= Cycles / RefreshPeriod + 1, $sformatf(
           "idle: ENABLE and THRESHOLD copy gate open %0d of %0d cycles", voted_open, Cycles));
+
+    // roots: the target and the register file closed, the copy roots of the
+    // register file open at the refresh, the store's roots at the scrub tick
+    check(target_root_open == 0, $sformatf("idle: I2C root open %0d cycles", target_root_open));
+    check(register_root_open == 0, $sformatf("idle: register-file data root open %0d cycles",
+                                             register_root_open));
+    check(register_copy_open == voted_open, $sformatf(
+          "idle: register-file copy root open %0d cycles, its copy gate %0d", register_copy_open,
+          voted_open));
+    check(param_root_open >= Cycles / 16 - 1 && param_root_open <= 2 * (Cycles / 16 + 1),
+          $sformatf("idle: parameter-store data root open %0d of %0d cycles", param_root_open,
+                    Cycles));
+    check(param_copy_open >= Cycles / 16 - 1 && param_copy_open <= Cycles / 16 + 1, $sformatf(
+          "idle: parameter-store copy root open %0d of %0d cycles", param_copy_open, Cycles));
 
     write_reg(AddrScrub, scrub_before, 1'b1);
     model_config.scrub_interval = scrub_before;
@@ -1308,6 +1332,19 @@ module tb_i2c;
     check_config(what);
   endtask
 
+  // A write and a read after a long idle, in which the target's root stays
+  // closed, so the first edges of the transfer reach a stopped engine.
+  task automatic test_after_idle(bus_timing_t mode, real lag, logic [7:0] value, string what);
+    localparam int unsigned IdleCycles = 20000;
+    int unsigned open = 0;
+    for (int c = 0; c < IdleCycles; c++) begin
+      @(posedge clk);
+      open += u_target.u_root_gate.enable_q;
+    end
+    check(open == 0, $sformatf("%s: I2C root open %0d cycles of the idle", what, open));
+    test_speed(mode, lag, value, what);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1349,6 +1386,8 @@ module tb_i2c;
     test_glitches();
     test_speed(TimingFast, 250.0, 8'd40, "400 kHz");
     test_speed(TimingStandard, 0.0, 8'd100, "100 kHz");
+    test_after_idle(TimingFast, 250.0, 8'd41, "400 kHz after an idle");
+    test_after_idle(TimingStandard, 0.0, 8'd101, "100 kHz after an idle");
     test_reset_cut();
 
     check(sda_high_phase_changes == 0, "target moved SDA while SCL was high");
