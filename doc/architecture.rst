@@ -490,22 +490,20 @@ pointer, the valid flag and the check state (running flag, issue flag and word
 counter) are held in ``lul_tmr_reg``. The CRC, its expected value and the check's
 double-error flag are plain flops, because an upset there can only fail a check.
 
-The scrubber reads one word every SCRUB cycles and registers the word's
-corrected code. It writes the code back in the next cycle. The banks have one
-write port, so a write-back waits for a cycle in which the host writes no other
-word, and the next read waits with it. A host write to the same word in the read
-cycle or in the write-back cycle drops the write-back, because the host merged its
-byte into data that its own decoder had corrected. The read and write addresses,
-the pending flag are held in one ``lul_tmr_reg`` and the timer apart from them, so
-only the timer loads every cycle while the scrubber waits. The corrected word is
-held as a code word, so an upset of that register writes back a single-bit error
-that the next pass corrects, never a different valid word. SCRUB_CORRECTED
-counts at the read, also when the write-back is dropped.
+The scrubber reads one word at every scrub tick of the top level and registers
+the word's corrected code. It writes the code back in the next cycle. The banks
+have one write port, so a write-back waits for a cycle in which the host writes
+no other word, and a tick that meets the wait is kept in a due flag and read in
+the next cycle. A host write to the same word in the read cycle or in the
+write-back cycle drops the write-back, because the host merged its byte into data
+that its own decoder had corrected. The read and write addresses, the pending
+flag and the due flag are held in one ``lul_tmr_reg``, which loads only at a tick
+and in the cycles of a write-back. The corrected word is held as a code word, so
+an upset of that register writes back a single-bit error that the next pass
+corrects, never a different valid word. SCRUB_CORRECTED counts at the read, also
+when the write-back is dropped.
 
-The timer is split into two ``lul_tmr_reg`` instances of four bits, and each loads
-only when its next value differs from the voted one. With SCRUB at 16 or below the
-upper half never moves, so only the lower 12 copy flops are clocked while the
-block waits. The write-back encoder is fed the decoded word only when it has a
+The write-back encoder is fed the decoded word only when it has a
 single-bit error, and zero otherwise, so it does not switch on the clean reads
 of every interval. The bank pointer and the valid flag share one ``lul_tmr_reg``,
 because they load together at a passing check.
@@ -528,6 +526,14 @@ Gate                        Registers                                       Open
                                                                             fetch valid, scrubber read
 ==========================  ==============================================  ==========================================
 
+These gates and the two bank gates sit behind the root gate ``u_root_gate``,
+which opens for the union of their enables: a host request, a check read, a port
+result or host response, a reload request, a fetch, a scrub tick or a kept one, a
+pending write-back and a status pulse. The three ``lul_tmr_reg`` of the store take
+their copy clocks from the roots ``g_copy_root[k].u_copy_root_gate``, which open
+for a load of the scrubber or check state and for the refresh. Every root also
+opens while the reset is asserted.
+
 3.5 Output
 ----------
 
@@ -546,6 +552,10 @@ which loads while the pulse or its registered value is high. Every queue entry
 has its own clock gate (``g_entry[e].u_clock_gate_entry``), opened by a push to
 that entry, and keeps its hold multiplexer, so that an extra edge from an upset
 gate latch reloads the entry's own code word rather than the word being pushed.
+The entry gates sit behind the root gate ``u_root_gate``, which opens for a
+retire request. The two ``lul_tmr_reg`` take their copy clocks from the three
+roots ``g_copy_root[k].u_copy_root_gate``, which open for a retire request, a
+word in the queue, a loss pulse or its registered value, the refresh and reset.
 
 4. Reset, clocks and protection
 ===============================
@@ -556,9 +566,15 @@ load only on their enable. The MAC arrays, activation units and road builder sit
 behind coarse ``lul_clock_gate`` instances that close while nothing is in flight,
 and the engine's stage registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
-them. They load on their enable and on a refresh strobe every 64 cycles. A load
+them. They load on their enable and on the refresh strobe. A load
 in a refresh cycle stores the new value, because the refresh writes the voted
 value only in cycles without a load.
+
+The top level holds the shared tick on the free clock. An interval timer of
+eight bits ends an interval every SCRUB cycles, or every 256 cycles while SCRUB
+is 0, and gives the scrubber its tick. A second counter of eight bits counts the
+intervals and gives the refresh strobe at the end of every 256th. Both are plain
+counters, because an upset of them only moves a tick or a refresh.
 
 The protection map is built as the architecture gives it. SECDED covers the
 FIFO entries and the waiting FIFO heads, the parameter words and the output
@@ -593,12 +609,17 @@ register file has answered, which it does within four cycles, so the answer neve
 adds a wait. The target keeps no state across a reset, and a byte reaches the
 register file only when all eight bits are in.
 
-The synchronizers, the filters, the edge registers and the START and STOP
-detector run on the free clock. The byte engine, the pointer, the request and
-the transmit byte sit behind ``u_clock_gate_engine``, which opens on START, STOP,
-a filtered SCL edge, a request or a response. The SDA driver sits behind
+Only the synchronizers and the filters run on the free clock. The edge
+registers, the START and STOP detector and the two gates below sit behind the
+root gate ``u_root_gate``, which opens while a filtered line differs from its
+edge register, while a condition is being timed, for a request or a response and
+while an SDA change is pending. The first filtered edge of a transfer therefore
+opens the root in the cycle in which the edge registers take it, as they did on
+the free clock. The byte engine, the pointer, the request and the transmit byte
+sit behind ``u_clock_gate_engine``, which opens on START, STOP, a filtered SCL
+edge, a request or a response. The SDA driver sits behind
 ``u_clock_gate_driver``, which opens on START, STOP, a falling SCL edge or a
-pending drive. Outside a transfer both gates are closed.
+pending drive. Outside a transfer all three gates are closed.
 
 5.2 Register file
 -----------------
@@ -612,8 +633,8 @@ same stage, so a clear still meets the increments of its own cycle. Each of the
 56 counters has its own saturating adder. The high byte of a counter is latched
 with the counter's number when the low byte is read.
 
-CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed every 64
-cycles. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
+CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed by the
+strobe. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
 even-parity bit each. A write stores the parity of its own field only, so a
 failing field keeps the error until it is written again. The configuration error
 is registered from the OR of the failing fields and the road builder's
@@ -632,8 +653,15 @@ ALARM_MASK fails its parity, a mask of zero is used, because an upset of the mas
 could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
 A read of ALARM_MASK still returns the stored value.
 
-Only the gate cells see every clock edge in idle, and the voted ENABLE and
-THRESHOLD copies see the refresh. The 56 counters share one gate per source
+The gates of the following table sit behind the root gate ``u_root_gate``, which
+opens for a request and the cycles that finish it, a change of the status input,
+a registered increment or STATUS bit and a change of the configuration error. An
+increment pulse changes the status input in its cycle and is counted from the
+registered copy in the next, so both cycles are open and no pulse is lost. The
+voted ENABLE and THRESHOLD copies take their clocks from the roots
+``g_copy_root[k].u_copy_root_gate``, which open for any request and for the
+refresh. In idle only the root cells see every clock edge, and the copy roots
+open for the refresh. The 56 counters share one gate per source
 unit rather than one each, to keep the number of gate cells clocked in idle
 small. The registers sit behind the clock gates of the following table and keep
 their enables in their own blocks. Every gate also opens while

@@ -21,7 +21,7 @@ module lul_param_store
     output param_rsp_t              host_rsp_o,
     input  logic                    reload_i,
     input  logic       [      15:0] crc_expected_i,
-    input  logic       [       7:0] scrub_interval_i,
+    input  logic                    scrub_tick_i,
     input  logic       [ Slots-1:0] slot_busy_i,
     input  logic       [ Slots-1:0] slot_bank_i,
     output logic                    bank_active_o,
@@ -58,6 +58,35 @@ module lul_param_store
   logic shadow_held;
 
   assign shadow_bank = ~bank_active;
+
+  // ==========================================================================
+  // Root gates
+  // ==========================================================================
+
+  // The data root opens for every enable of the gates behind it: a fetch, a
+  // host access, a check, a scrubber read or write-back and the status
+  // pulses. The TMR copies have one root each, opened for their loads and the
+  // refresh.
+  logic       data_wake;
+  logic       copy_wake;
+  logic       root_clk;
+  logic [2:0] copy_root_clk;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (data_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_wake),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
 
   // ==========================================================================
   // Fetch path
@@ -158,7 +187,7 @@ module lul_param_store
   logic       port_clk;
 
   lul_clock_gate u_clock_gate_port (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((|port_request) || port_valid_q || host_rsp_q.valid || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (port_clk)
@@ -258,7 +287,7 @@ module lul_param_store
   // ==========================================================================
 
   typedef struct packed {
-    logic [7:0] timer;       // cycles since the last read
+    logic       due;         // a tick met a stalled write-back
     logic       read_bank;
     word_addr_t read_word;
     logic       pending;     // a corrected word waits for its write-back
@@ -266,26 +295,9 @@ module lul_param_store
     word_addr_t write_word;
   } scrub_state_t;
 
-  // The interval timer and the read and write-back position are voted apart,
-  // so that only the timer loads every cycle while the scrubber waits. The
-  // upper timer bits are voted apart again and load only when they change.
-  localparam int unsigned PositionWidth = $bits(scrub_state_t) - 8;
-  localparam int unsigned TimerLowWidth = 4;
-
-  typedef logic [PositionWidth-1:0] scrub_position_t;
-  typedef logic [TimerLowWidth-1:0] timer_low_t;
-  typedef logic [7-TimerLowWidth:0] timer_high_t;
-
-  scrub_state_t    scrub_q;
-  scrub_state_t    scrub_d;
-  timer_low_t      scrub_timer_low;
-  timer_high_t     scrub_timer_high;
-  scrub_position_t scrub_position;
-  logic            timer_low_load;
-  logic            timer_high_load;
-  logic            position_load;
-
-  assign scrub_q = {scrub_timer_high, scrub_timer_low, scrub_position};
+  scrub_state_t scrub_q;
+  scrub_state_t scrub_d;
+  logic         scrub_load;
 
   // own multiplexer, decoder and encoder, read every cycle
   code_t                scrub_code;
@@ -316,7 +328,6 @@ module lul_param_store
   );
 
   // schedule and write-back
-  logic scrub_on;
   logic scrub_due;
   logic scrub_read;
   logic scrub_write;
@@ -324,8 +335,7 @@ module lul_param_store
   logic host_hits_read;
   logic host_hits_write;
 
-  assign scrub_on  = (scrub_interval_i != '0);
-  assign scrub_due = scrub_on && (scrub_q.timer >= scrub_interval_i - 8'd1);
+  assign scrub_due = scrub_tick_i | scrub_q.due;
 
   assign host_hits_read  = host_commit && (host_bank_q == scrub_q.read_bank)
                          && (port_word_q == scrub_q.read_word);
@@ -335,22 +345,16 @@ module lul_param_store
   // The banks have one write port. A write-back waits while the host writes
   // another word, and is dropped when the host writes the same word, because
   // the host's word was merged from corrected data and holds a newer byte.
+  // A tick that meets the wait is kept and read in the next cycle.
   assign scrub_stall = scrub_q.pending & host_commit & ~host_hits_write;
   assign scrub_write = scrub_q.pending & ~host_commit;
   assign scrub_read  = scrub_due & ~scrub_stall;
 
   always_comb begin
-    scrub_d = scrub_q;
+    scrub_d     = scrub_q;
+    scrub_d.due = scrub_due & scrub_stall;
 
     if (scrub_q.pending && !scrub_stall) scrub_d.pending = 1'b0;
-
-    if (!scrub_on) begin
-      scrub_d.timer = '0;
-    end else if (scrub_read) begin
-      scrub_d.timer = '0;
-    end else if (!scrub_due) begin
-      scrub_d.timer = scrub_q.timer + 8'd1;
-    end
 
     if (scrub_read) begin
       if (scrub_q.read_word == WordAddrWidth'(LastWord)) begin
@@ -367,44 +371,20 @@ module lul_param_store
     end
   end
 
-  assign timer_low_load  = scrub_d.timer[TimerLowWidth-1:0] != scrub_timer_low;
-  assign timer_high_load = scrub_d.timer[7:TimerLowWidth] != scrub_timer_high;
-  assign position_load   = scrub_read | scrub_q.pending;
+  assign scrub_load = scrub_due | scrub_q.pending;
 
   lul_tmr_reg #(
-      .T         (timer_low_t),
-      .ResetValue('0)
-  ) u_scrub_timer (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (timer_low_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d.timer[TimerLowWidth-1:0]),
-      .q_o      (scrub_timer_low)
-  );
-
-  lul_tmr_reg #(
-      .T         (timer_high_t),
-      .ResetValue('0)
-  ) u_scrub_timer_high (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (timer_high_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d.timer[7:TimerLowWidth]),
-      .q_o      (scrub_timer_high)
-  );
-
-  lul_tmr_reg #(
-      .T         (scrub_position_t),
-      .ResetValue('0)
-  ) u_scrub_position (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (position_load),
-      .refresh_i(refresh_i),
-      .d_i      (scrub_d[PositionWidth-1:0]),
-      .q_o      (scrub_position)
+      .T         (scrub_state_t),
+      .ResetValue('0),
+      .CopyClocks(1'b1)
+  ) u_scrub_state (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (scrub_load),
+      .refresh_i (refresh_i),
+      .d_i       (scrub_d),
+      .q_o       (scrub_q)
   );
 
   // The corrected word is held as a code word, so an upset of this register
@@ -414,7 +394,7 @@ module lul_param_store
   logic  scrub_clk;
 
   lul_clock_gate u_clock_gate_scrub (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (scrub_read),
       .test_enable_i(1'b0),
       .clk_o        (scrub_clk)
@@ -460,7 +440,7 @@ module lul_param_store
     logic bank_clk;
 
     lul_clock_gate u_bank_clock_gate (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     ((|write_enable[b]) | ~rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (bank_clk)
@@ -525,14 +505,16 @@ module lul_param_store
 
   lul_tmr_reg #(
       .T         (check_state_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_check_state (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (check_load),
-      .refresh_i(refresh_i),
-      .d_i      (check_d),
-      .q_o      (check_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (check_load),
+      .refresh_i (refresh_i),
+      .d_i       (check_d),
+      .q_o       (check_q)
   );
 
   // The CRC, its expected value and the error flag are plain flops. An upset
@@ -540,7 +522,7 @@ module lul_param_store
   logic crc_clk;
 
   lul_clock_gate u_clock_gate_crc (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (reload_i || check_result || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (crc_clk)
@@ -583,14 +565,16 @@ module lul_param_store
 
   lul_tmr_reg #(
       .T         (bank_state_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_bank_state (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (check_pass),
-      .refresh_i(refresh_i),
-      .d_i      ('{valid: 1'b1, active: ~bank_active}),
-      .q_o      (bank_state)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (check_pass),
+      .refresh_i (refresh_i),
+      .d_i       ('{valid: 1'b1, active: ~bank_active}),
+      .q_o       (bank_state)
   );
 
   assign bank_active = bank_state.active;
@@ -637,7 +621,7 @@ module lul_param_store
   // The gate is opened by the fetch valid rather than the decoder outputs,
   // to keep the SECDED decode off the enable path.
   lul_clock_gate u_clock_gate_pulse (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (reload_done_q || reload_failed_q || reload_i || check_result || fetch_valid_any
                      || fetch_single_q || fetch_double_q || scrub_corrected_q || scrub_double_q
                      || scrub_read || !rst_ni),
@@ -684,9 +668,24 @@ module lul_param_store
   assign scrub_double_o    = scrub_double_q;
 
   // ==========================================================================
+  // Wake terms
+  // ==========================================================================
+
+  // A scrubber read falls in a tick or a kept tick, a bank write in a host
+  // result or a pending write-back, and a check result in a port result.
+  assign data_wake = (|port_request) || port_valid_q || host_rsp_q.valid || reload_i
+                  || fetch_valid_any || scrub_due || scrub_q.pending || reload_done_q
+                  || reload_failed_q || fetch_single_q || fetch_double_q || scrub_corrected_q
+                  || scrub_double_q || !rst_ni;
+
+  assign copy_wake = scrub_load || check_load || refresh_i || !rst_ni;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -744,7 +743,17 @@ module lul_param_store
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(scrub_write && host_commit))
   else $error("lul_param_store: scrubber and host write in the same cycle");
+
+  // the roots are open for every load behind them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((|write_enable) || scrub_read || check_result || (|port_request)) |-> data_wake)
+  else $error("lul_param_store: load behind a closed data root");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (check_pass || check_load || scrub_load)
+                   |-> copy_wake)
+  else $error("lul_param_store: load behind a closed copy root");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -109,6 +109,7 @@ module tb_i2c;
   logic                             fetch_double;
   logic                             scrub_corrected;
   logic                             scrub_double;
+  logic                             scrub_tick;
   lul_fetch_rsp_t  [Cfg.copies-1:0] fetch_rsp;
 
   lul_i2c_target #(
@@ -168,7 +169,7 @@ module tb_i2c;
       .host_rsp_o     (param_rsp),
       .reload_i       (reload),
       .crc_expected_i (config_q.crc_expected),
-      .scrub_interval_i(config_q.scrub_interval),
+      .scrub_tick_i   (scrub_tick),
       .slot_busy_i    (slot_busy),
       .slot_bank_i    (slot_bank),
       .bank_active_o  (bank_active),
@@ -219,12 +220,21 @@ module tb_i2c;
     status.shadow_held   = shadow_held;
   end
 
-  // refresh strobe as in the top
+  // Scrub tick every SCRUB cycles as in the top, none at 0. The refresh
+  // strobe comes every 64 cycles, more often than in the top.
+  localparam int unsigned RefreshPeriod = 64;
+
   int unsigned refresh_count = 0;
+  int unsigned scrub_count = 0;
+
+  assign scrub_tick = (config_q.scrub_interval != 0) && (scrub_count + 1 >= config_q.scrub_interval);
 
   always @(posedge clk) begin
-    refresh_count <= (refresh_count == Cfg.refresh_period - 1) ? 0 : refresh_count + 1;
-    refresh       <= (refresh_count == Cfg.refresh_period - 1);
+    refresh_count <= (refresh_count == RefreshPeriod - 1) ? 0 : refresh_count + 1;
+    refresh       <= (refresh_count == RefreshPeriod - 1);
+    scrub_count   <= (scrub_count + 1 >= ((config_q.scrub_interval == 0) ? 256
+                                                                          : config_q.scrub_interval))
+                     ? 0 : scrub_count + 1;
   end
 
   // road builder: table of committed entries, writes taken while ready
@@ -293,7 +303,7 @@ module tb_i2c;
         orbit_length: 12'd3564,
         crc_expected: 16'h0000,
         alarm_mask: 8'h00,
-        scrub_interval: 8'd16
+        scrub_interval: 8'd255
     };
     for (int unsigned l = 0; l < Layers; l++) model_counter[AddrDrop+2*l] = 0;
     for (int unsigned a = AddrLate; a < AddrDrop + CounterBytes; a += 2) model_counter[a] = 0;
@@ -614,7 +624,7 @@ module tb_i2c;
     bus_read(AddrControl, 13, data);
     check(same(
           data,
-          '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'd8, 8'd0, 8'd1, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'd16}
+          '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'd8, 8'd0, 8'd1, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'd255}
           ), $sformatf("reset values read %p", data));
     check_config("reset");
   endtask
@@ -997,7 +1007,7 @@ module tb_i2c;
     @(negedge clk);
     check_config("one voted copy upset");
     expect_config_error(1'b0, "voted copy upset");
-    repeat (Cfg.refresh_period + 2) @(negedge clk);
+    repeat (RefreshPeriod + 2) @(negedge clk);
     check(u_regfile.u_voted.copy_q[1] == u_regfile.u_voted.copy_q[0], "refresh repairs the copy");
     write_reg(AddrStatus, 8'hFF, 1'b1);
     model_status = '0;
@@ -1073,6 +1083,11 @@ module tb_i2c;
     int unsigned scrub_open = 0;
     int unsigned pulse_open = 0;
     int unsigned voted_open = 0;
+    int unsigned target_root_open = 0;
+    int unsigned register_root_open = 0;
+    int unsigned register_copy_open = 0;
+    int unsigned param_root_open = 0;
+    int unsigned param_copy_open = 0;
 
     write_reg(AddrScrub, 8'd16, 1'b1);
     model_config.scrub_interval = 8'd16;
@@ -1084,6 +1099,11 @@ module tb_i2c;
       scrub_open += u_param_store.u_clock_gate_scrub.enable_q;
       pulse_open += u_param_store.u_clock_gate_pulse.enable_q;
       voted_open += u_regfile.u_voted.g_copy[0].u_clock_gate.enable_q;
+      target_root_open += u_target.u_root_gate.enable_q;
+      register_root_open += u_regfile.u_root_gate.enable_q;
+      register_copy_open += u_regfile.g_copy_root[1].u_copy_root_gate.enable_q;
+      param_root_open += u_param_store.u_root_gate.enable_q;
+      param_copy_open += u_param_store.g_copy_root[2].u_copy_root_gate.enable_q;
     end
 
     check(quiet_open == 0, $sformatf("idle: %0d openings of gates that should stay closed",
@@ -1092,9 +1112,23 @@ module tb_i2c;
           "idle: scrubber gate open %0d of %0d cycles", scrub_open, Cycles));
     check(pulse_open <= 2 * (Cycles / 16 + 1), $sformatf(
           "idle: status pulse gate open %0d of %0d cycles", pulse_open, Cycles));
-    check(voted_open >= Cycles / Cfg.refresh_period - 1
-          && voted_open <= Cycles / Cfg.refresh_period + 1, $sformatf(
+    check(voted_open >= Cycles / RefreshPeriod - 1
+          && voted_open <= Cycles / RefreshPeriod + 1, $sformatf(
           "idle: ENABLE and THRESHOLD copy gate open %0d of %0d cycles", voted_open, Cycles));
+
+    // roots: the target and the register file closed, the copy roots of the
+    // register file open at the refresh, the store's roots at the scrub tick
+    check(target_root_open == 0, $sformatf("idle: I2C root open %0d cycles", target_root_open));
+    check(register_root_open == 0, $sformatf("idle: register-file data root open %0d cycles",
+                                             register_root_open));
+    check(register_copy_open == voted_open, $sformatf(
+          "idle: register-file copy root open %0d cycles, its copy gate %0d", register_copy_open,
+          voted_open));
+    check(param_root_open >= Cycles / 16 - 1 && param_root_open <= 2 * (Cycles / 16 + 1),
+          $sformatf("idle: parameter-store data root open %0d of %0d cycles", param_root_open,
+                    Cycles));
+    check(param_copy_open >= Cycles / 16 - 1 && param_copy_open <= Cycles / 16 + 1, $sformatf(
+          "idle: parameter-store copy root open %0d of %0d cycles", param_copy_open, Cycles));
 
     write_reg(AddrScrub, scrub_before, 1'b1);
     model_config.scrub_interval = scrub_before;
@@ -1298,6 +1332,19 @@ module tb_i2c;
     check_config(what);
   endtask
 
+  // A write and a read after a long idle, in which the target's root stays
+  // closed, so the first edges of the transfer reach a stopped engine.
+  task automatic test_after_idle(bus_timing_t mode, real lag, logic [7:0] value, string what);
+    localparam int unsigned IdleCycles = 20000;
+    int unsigned open = 0;
+    for (int c = 0; c < IdleCycles; c++) begin
+      @(posedge clk);
+      open += u_target.u_root_gate.enable_q;
+    end
+    check(open == 0, $sformatf("%s: I2C root open %0d cycles of the idle", what, open));
+    test_speed(mode, lag, value, what);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1339,6 +1386,8 @@ module tb_i2c;
     test_glitches();
     test_speed(TimingFast, 250.0, 8'd40, "400 kHz");
     test_speed(TimingStandard, 0.0, 8'd100, "100 kHz");
+    test_after_idle(TimingFast, 250.0, 8'd41, "400 kHz after an idle");
+    test_after_idle(TimingStandard, 0.0, 8'd101, "100 kHz after an idle");
     test_reset_cut();
 
     check(sda_high_phase_changes == 0, "target moved SDA while SCL was high");
