@@ -29,20 +29,83 @@ module lul_ingest #(
   typedef logic [lul_pkg::CountWidth-1:0] hit_count_t;
 
   // ==========================================================================
+  // Roots
+  // ==========================================================================
+
+  // The ingest has one data root for the layer data and one root per TMR
+  // copy for the voted state, each layer keeping its own gates behind them.
+  // The crossing counter, its phase, the bunch-reset entry and the entry
+  // registers of the layers stay on clk_i. The layer data loads a cycle after
+  // the entry registers, so the data root waits for them. The copy roots
+  // open on a hit at the ports directly, because the tracked closed pointer
+  // must be in its register before the layer judges the hit.
+  logic [Layers-1:0] entry_valid;
+  logic [Layers-1:0] head_valid;
+  logic              root_wake;
+  logic              copy_wake;
+  logic              root_clk;
+  logic [       2:0] copy_root_clk;
+
+  assign root_wake = (|entry_valid) || (|head_valid) || !rst_ni;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (root_wake),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (copy_wake),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[copy])
+    );
+  end
+
+  // ==========================================================================
+  // Bunch-reset entry
+  // ==========================================================================
+
+  // The bunch reset takes the same entry stage as the hits. Its reset value
+  // of one restarts the counter in the first cycle, so the block comes out
+  // of reset as out of a bunch reset. Voted, because an upset would restart
+  // the counter out of step and flush every FIFO.
+  logic bunch_reset;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b1)
+  ) u_bunch_entry (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (bunch_reset_i || bunch_reset),
+      .refresh_i(refresh_i),
+      .d_i      (bunch_reset_i),
+      .q_o      (bunch_reset)
+  );
+
+  // ==========================================================================
   // Orbit length
   // ==========================================================================
 
   // The orbit length in use is held so that a change restarts the counter
-  // with the old length still applied for that one cycle. The first cycle
-  // after reset takes the configured length directly without a restart.
-  // Both are voted, because an upset of the held length would restart the
-  // counter and flush every FIFO.
+  // with the old length still applied for that one cycle. The change is
+  // marked pending in the cycle it is committed and taken in the next, in
+  // step with the entry stage. The first cycle after reset takes the
+  // configured length directly without a restart. All of it is voted,
+  // because an upset of the held length would restart the counter and flush
+  // every FIFO.
   typedef struct packed {
+    logic      pending;
     logic      started;
     crossing_t orbit;
   } orbit_state_t;
 
   orbit_state_t orbit_state_q;
+  orbit_state_t orbit_state_d;
+  logic         orbit_load;
   logic         started;
   crossing_t    orbit;
   crossing_t    orbit_last;
@@ -51,20 +114,27 @@ module lul_ingest #(
 
   assign started       = orbit_state_q.started;
   assign orbit_changed = (config_i.orbit_length != orbit_state_q.orbit);
-  assign restart       = started && orbit_changed;
+  assign restart       = orbit_state_q.pending;
   assign orbit         = started ? orbit_state_q.orbit : config_i.orbit_length;
   assign orbit_last    = orbit - 1'b1;
 
+  assign orbit_load    = !started || restart || orbit_changed;
+  assign orbit_state_d = (!started || restart) ?
+      orbit_state_t'{pending: 1'b0, started: 1'b1, orbit: config_i.orbit_length} :
+      orbit_state_t'{pending: 1'b1, started: 1'b1, orbit: orbit_state_q.orbit};
+
   lul_tmr_reg #(
       .T         (orbit_state_t),
-      .ResetValue({1'b0, crossing_t'(lul_pkg::DefaultOrbit)})
+      .ResetValue({2'b00, crossing_t'(lul_pkg::DefaultOrbit)}),
+      .CopyClocks(1'b1)
   ) u_orbit (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (!started || orbit_changed),
-      .refresh_i(refresh_i),
-      .d_i      (orbit_state_t'{started: 1'b1, orbit: config_i.orbit_length}),
-      .q_o      (orbit_state_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (orbit_load),
+      .refresh_i (refresh_i),
+      .d_i       (orbit_state_d),
+      .q_o       (orbit_state_q)
   );
 
   // ==========================================================================
@@ -83,8 +153,8 @@ module lul_ingest #(
   // An out-of-phase reset flushes with a pulse for every hit, and an orbit
   // change clears the buffers quietly. Both restart the counter and N.
   assign counter_last = (counter_q == orbit_last);
-  assign counter_zero = bunch_reset_i || restart;
-  assign reset_flush  = bunch_reset_i && !counter_last;
+  assign counter_zero = bunch_reset || restart;
+  assign reset_flush  = bunch_reset && !counter_last;
   assign flush        = restart || reset_flush;
 
   assign phase_d      = !counter_zero && !phase_q;
@@ -115,32 +185,71 @@ module lul_ingest #(
   );
 
   // ==========================================================================
+  // Quiet crossings
+  // ==========================================================================
+
+  // While no layer holds or receives a hit, every crossing closes without an
+  // event as soon as it is due, and the span settles to the window in the
+  // cycle after a step of the counter and one less in the other. The
+  // tracking bit then stands for the closed pointer and the span, which
+  // stop at the values of the cycle the bit was set in. The span is their
+  // frozen value less the phase, and N lies that far behind the counter.
+  // The bit is cleared by the first cycle that leaves this pattern, and the
+  // registers take the values that they would have held. A hit at the ports
+  // clears it one cycle ahead, so that the layers never see the frozen N.
+  logic      track_q;
+  logic      track_d;
+  logic      quiet;
+  logic      settled;
+  crossing_t span_q;
+  crossing_t span_track;
+  crossing_t span_now;
+  crossing_t open_q;
+  crossing_t open_behind;
+  crossing_t open_track;
+  crossing_t open_now;
+
+  assign span_track  = span_q - crossing_t'(phase_q);
+  assign open_behind = counter_q - span_track;
+  assign open_track  = (counter_q < span_track) ? open_behind + orbit : open_behind;
+  assign span_now    = track_q ? span_track : span_q;
+  assign open_now    = track_q ? open_track : open_q;
+
+  // ==========================================================================
   // Closed pointer
   // ==========================================================================
 
   // Held as N = P + 1, the oldest open crossing. Its reset and flush value 0
-  // stands for P = L - 1 whatever the orbit length.
-  crossing_t open_q;
+  // stands for P = L - 1 whatever the orbit length. The layers take the
+  // register and its successor, which equal the tracked values whenever a
+  // layer holds or receives a hit.
+  crossing_t open_next;
+  crossing_t open_step;
   crossing_t open_d;
+  logic      open_load;
   logic      counter_low;
   logic      close;
   logic      lap;
   logic      closing;
 
-  assign open_d      = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
+  assign open_next   = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
+  assign open_step   = (flush || (open_now == orbit_last)) ? '0 : open_now + 1'b1;
+  assign open_d      = (flush || closing) ? open_step : open_now;
   assign counter_low = (counter_q < open_q);
   assign closing     = close || lap;
 
   lul_tmr_reg #(
       .T         (crossing_t),
-      .ResetValue(crossing_t'(0))
+      .ResetValue(crossing_t'(0)),
+      .CopyClocks(1'b1)
   ) u_open (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (flush || closing),
-      .refresh_i(refresh_i),
-      .d_i      (open_d),
-      .q_o      (open_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (open_load),
+      .refresh_i (refresh_i),
+      .d_i       (open_d),
+      .q_o       (open_q)
   );
 
   // ==========================================================================
@@ -151,30 +260,78 @@ module lul_ingest #(
   // both moves, so the close does not wait for a subtraction modulo L. An
   // in-phase bunch reset moves the counter from L - 1 to 0, which is a step
   // like any other.
-  // Both neighbours of the span are formed from the flops and the close only
-  // selects one, so it never enters a carry chain.
-  crossing_t span_q;
+  // Both neighbours of the span are formed ahead and the close only selects
+  // one, so it never enters a carry chain.
   crossing_t span_d;
   crossing_t span_up;
   crossing_t span_down;
+  logic      span_load;
   logic      advance;
 
   assign advance   = (counter_zero || phase_q) && !flush;
-  assign span_up   = span_q + 1'b1;
-  assign span_down = span_q - 1'b1;
-  assign span_d    = flush ? '0 : advance ? span_up : span_down;
+  assign span_up   = span_now + 1'b1;
+  assign span_down = span_now - 1'b1;
+  assign span_d    = flush ? '0 : (advance == closing) ? span_now : advance ? span_up : span_down;
 
   lul_tmr_reg #(
       .T         (crossing_t),
-      .ResetValue(crossing_t'(0))
+      .ResetValue(crossing_t'(0)),
+      .CopyClocks(1'b1)
   ) u_span (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (flush || (advance != closing)),
-      .refresh_i(refresh_i),
-      .d_i      (span_d),
-      .q_o      (span_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (span_load),
+      .refresh_i (refresh_i),
+      .d_i       (span_d),
+      .q_o       (span_q)
   );
+
+  // ==========================================================================
+  // Tracking bit
+  // ==========================================================================
+
+  logic [2:0] window;
+  crossing_t  lap_distance;
+  logic       due;
+  logic       due_down;
+  logic       lap_down;
+
+  // A window of 0 is out of range and acts as 1, so a crossing never
+  // closes before the counter has passed it.
+  assign window       = (config_i.window == '0) ? 3'd1 : config_i.window;
+  assign lap_distance = orbit - crossing_t'(8);
+
+  // The bit is set in a cycle with a close before the counter steps, so the
+  // close of the next cycle would not be due.
+  assign due_down = (span_down >= crossing_t'(window));
+  assign lap_down = (span_down >= lap_distance);
+  assign quiet    = !(|layer_valid_i) && !(|entry_valid) && !(|head_valid);
+  assign settled  = track_q ? (closing == !phase_q) : (!phase_q && closing && !due_down && !lap_down);
+  assign track_d  = quiet && !flush && settled;
+
+  assign open_load = track_q ? !track_d : !track_d && (flush || closing);
+  assign span_load = track_q ? !track_d : !track_d && (flush || (advance != closing));
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
+  ) u_track (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (track_d != track_q),
+      .refresh_i (refresh_i),
+      .d_i       (track_d),
+      .q_o       (track_q)
+  );
+
+  // The copy roots stay open while the closed pointer is held in its
+  // register, and while tracking only for a refresh, an orbit change or the
+  // cycle that ends it.
+  assign copy_wake = root_wake || (|layer_valid_i) || !track_q || !track_d || orbit_load ||
+                     refresh_i;
 
   // ==========================================================================
   // Layers
@@ -189,32 +346,36 @@ module lul_ingest #(
     lul_ingest_layer #(
         .Depth(Cfg.elastic_depth)
     ) u_layer (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .refresh_i    (refresh_i),
-        .valid_i      (layer_valid_i[l]),
-        .hit_i        (layer_hit_i[l]),
-        .orbit_i      (orbit),
-        .open_i       (open_q),
-        .open_next_i  (open_d),
-        .open_move_i  (flush || closing),
-        .counter_i    (counter_q),
-        .counter_low_i(counter_low),
-        .close_i      (closing),
-        .lap_i        (lap),
-        .flush_i      (reset_flush),
-        .clear_i      (restart),
-        .match_o      (match[l]),
-        .hit_valid_o  (hit_valid[l]),
-        .hit_o        (hits[l]),
-        .draining_o   (draining[l]),
-        .late_o       (events_o.late[l]),
-        .order_o      (events_o.order[l]),
-        .overflow_o   (events_o.overflow[l]),
-        .discard_o    (events_o.discard[l]),
-        .flush_o      (events_o.flush[l]),
-        .ecc_error_o  (events_o.ecc_error[l]),
-        .corrected_o  (events_o.corrected[l])
+        .clk_i          (clk_i),
+        .root_clk_i     (root_clk),
+        .copy_root_clk_i(copy_root_clk),
+        .rst_ni         (rst_ni),
+        .refresh_i      (refresh_i),
+        .valid_i        (layer_valid_i[l]),
+        .hit_i          (layer_hit_i[l]),
+        .orbit_i        (orbit),
+        .open_i         (open_q),
+        .open_next_i    (open_next),
+        .open_move_i    (flush || closing),
+        .counter_i      (counter_q),
+        .counter_low_i  (counter_low),
+        .close_i        (closing),
+        .lap_i          (lap),
+        .flush_i        (reset_flush),
+        .clear_i        (restart),
+        .entry_valid_o  (entry_valid[l]),
+        .head_valid_o   (head_valid[l]),
+        .match_o        (match[l]),
+        .hit_valid_o    (hit_valid[l]),
+        .hit_o          (hits[l]),
+        .draining_o     (draining[l]),
+        .late_o         (events_o.late[l]),
+        .order_o        (events_o.order[l]),
+        .overflow_o     (events_o.overflow[l]),
+        .discard_o      (events_o.discard[l]),
+        .flush_o        (events_o.flush[l]),
+        .ecc_error_o    (events_o.ecc_error[l]),
+        .corrected_o    (events_o.corrected[l])
     );
   end
 
@@ -222,10 +383,8 @@ module lul_ingest #(
   // Close
   // ==========================================================================
 
-  logic       [2:0] window;
   hit_count_t       hit_count;
   hit_count_t       min_hits;
-  logic             due;
   logic             drop_event;
 
   // Matches are summed as a balanced tree of pairs, eight layers at the
@@ -250,11 +409,8 @@ module lul_ingest #(
     end
   end
 
-  // A window of 0 is out of range and acts as 1, so a crossing never
-  // closes before the counter has passed it.
-  assign window = (config_i.window == '0) ? 3'd1 : config_i.window;
   assign min_hits = (config_i.min_hits == '0) ? hit_count_t'(1) : config_i.min_hits;
-  assign due = (span_q >= crossing_t'(window));
+  assign due = (span_now >= crossing_t'(window));
   assign drop_event = !config_i.enable || (hit_count < min_hits);
 
   // A close waits while any FIFO still drains a flush, because the drained
@@ -272,10 +428,7 @@ module lul_ingest #(
   // N is closed without an event once the counter is within 8 crossings of
   // lapping it, so the span stays below ORBIT - 8 and hits of the next orbit
   // never alias onto a pending crossing.
-  crossing_t lap_distance;
-
-  assign lap_distance    = orbit - crossing_t'(8);
-  assign lap             = (span_q >= lap_distance) && !close && !(|draining) && !flush;
+  assign lap             = (span_now >= lap_distance) && !close && !(|draining) && !flush;
   assign events_o.lapped = lap;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
@@ -285,6 +438,8 @@ module lul_ingest #(
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // reset read as data in the disable condition, simulation only
   /* verilator lint_off SYNCASYNCNET */
@@ -325,21 +480,52 @@ module lul_ingest #(
 
   crossing_t span_check;
 
-  assign span_check = counter_low ? counter_q + (orbit - open_q) : counter_q - open_q;
+  assign span_check = (counter_q < open_now) ? counter_q + (orbit - open_now) : counter_q - open_now;
 
   a_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) span_q == span_check)
-  else $error("lul_ingest: span register disagrees with the counter and N");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_now == span_check)
+  else $error("lul_ingest: span disagrees with the counter and N");
 
   a_span_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) span_q <= lap_distance)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_now <= lap_distance)
   else $error("lul_ingest: closed pointer fell behind the lap distance");
 
   a_orbit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (counter_q <= orbit_last) && (open_q <= orbit_last))
+      (counter_q <= orbit_last) && (open_now <= orbit_last))
   else $error("lul_ingest: counter or closed pointer outside the orbit");
+
+  // quiet crossings: the layers see the registers whenever they hold or
+  // receive a hit
+  a_track_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_q |-> !(|entry_valid) && !(|head_valid) && !event_valid_o)
+  else $error("lul_ingest: closed pointer implicit while a layer holds a hit");
+
+  a_track_registers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !track_q |-> (open_now == open_q) && (span_now == span_q))
+  else $error("lul_ingest: closed pointer registers stale outside tracking");
+
+  // entry stage: a bunch reset acts in the next cycle, with the hits of its
+  // own cycle
+  a_bunch_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bunch_reset_i |=> bunch_reset)
+  else $error("lul_ingest: bunch reset missing from the entry stage");
+
+  // roots: every load behind them finds its root open
+  a_root_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|entry_valid) || (|head_valid) |-> root_wake)
+  else $error("lul_ingest: layer data loads behind a closed root");
+
+  a_copy_root_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_load || span_load || (track_d != track_q) || orbit_load || refresh_i || flush ||
+      (|entry_valid) || (|head_valid) |-> copy_wake)
+  else $error("lul_ingest: voted state loads behind a closed copy root");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -8,6 +8,8 @@ module lul_ingest_layer #(
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    root_clk_i,
+    input  logic [             2:0] copy_root_clk_i,
     input  logic                    refresh_i,
     input  logic                    valid_i,
     input  lul_pkg::lul_hit_t       hit_i,
@@ -21,6 +23,8 @@ module lul_ingest_layer #(
     input  logic                    lap_i,
     input  logic                    flush_i,
     input  logic                    clear_i,
+    output logic                    entry_valid_o,
+    output logic                    head_valid_o,
     output logic                    match_o,
     output logic                    hit_valid_o,
     output lul_pkg::lul_event_hit_t hit_o,
@@ -51,6 +55,41 @@ module lul_ingest_layer #(
   if (Depth != (1 << PtrWidth)) begin : g_depth_check
     $error("lul_ingest_layer: Depth must be a power of two");
   end
+
+  // ==========================================================================
+  // Entry stage
+  // ==========================================================================
+
+  // The hit is registered as it arrives and judged in the next cycle. The
+  // aligner runs its counter, closed pointer, closes and flushes one cycle
+  // behind the ports as well, so the hit meets the state of the cycle in
+  // which it was presented. The gate opens on the valid input itself,
+  // because a root gate enabled a cycle ahead would miss the first hit after
+  // an idle spell.
+  logic              entry_valid_q;
+  lul_pkg::lul_hit_t entry_hit_q;
+  logic              entry_stage_clk;
+
+  lul_clock_gate u_entry_gate (
+      .clk_i        (clk_i),
+      .enable_i     (valid_i || entry_valid_q || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (entry_stage_clk)
+  );
+
+  always_ff @(posedge entry_stage_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge entry_stage_clk) begin
+    if (valid_i) entry_hit_q <= hit_i;
+  end
+
+  assign entry_valid_o = entry_valid_q;
 
   // ==========================================================================
   // Storage
@@ -96,11 +135,12 @@ module lul_ingest_layer #(
   logic              store_push;
   logic              store_write;
   logic              head_load;
+  logic              head_write_back;
   logic              cleared;
   logic              take;
 
   assign cleared     = clear_i && !flush_i;
-  assign take        = valid_i && !cleared;
+  assign take        = entry_valid_q && !cleared;
   assign head_valid  = control_q.head_valid;
   assign drain       = control_q.drain;
   assign store_count = control_q.write_ptr - control_q.read_ptr;
@@ -114,58 +154,72 @@ module lul_ingest_layer #(
   assign empty_after = !head_valid || (pop && store_empty);
   assign take_store  = pop && !store_empty;
   assign store_push  = push && !empty_after;
-  assign store_write = valid_i && head_valid;
-  assign head_load   = take_store || (valid_i && empty_after);
+  assign store_write = entry_valid_q && head_valid;
+  assign head_load   = take_store || (entry_valid_q && empty_after);
+
+  // A waiting head with a single-bit error takes its corrected word back, so
+  // that a second upset of the word is again a single-bit error. It shares
+  // the encoder with the arriving hit and waits for a cycle without one.
+  assign head_write_back = head_valid && head_single && !pop && !entry_valid_q;
+
+  assign head_valid_o = head_valid;
 
   // ==========================================================================
   // Operand isolation
   // ==========================================================================
 
-  // The hit lines may carry anything while valid_i is low, and the counter
-  // and N step every other cycle whether or not a hit is held. The encoder
-  // sees the hit only while valid_i is high, and the head compares see N and
-  // the counter only while a head is held. The hit compares take the hit
-  // directly, because gating them put valid_i ahead of the push path and
-  // that path past the clock. The nets are kept, because synthesis would
-  // otherwise fold the isolation into the logic behind it.
-  (* keep *) lul_pkg::lul_hit_t  hit;
+  // The counter and N step every other cycle whether or not a hit is held.
+  // The head compares see them only while a head is held, and the hit
+  // compares only while the entry register holds a hit. The nets are kept,
+  // because synthesis would otherwise fold the isolation into the logic
+  // behind it.
   (* keep *) lul_pkg::crossing_t head_open_n;
   (* keep *) lul_pkg::crossing_t head_open_next;
   (* keep *) lul_pkg::crossing_t head_counter;
   (* keep *) logic               head_counter_low;
+  (* keep *) lul_pkg::crossing_t hit_open_n;
+  (* keep *) lul_pkg::crossing_t hit_open_next;
+  (* keep *) lul_pkg::crossing_t hit_counter;
+  (* keep *) logic               hit_counter_low;
 
-  assign hit              = valid_i ? hit_i : '0;
   assign head_open_n      = control_q.head_valid ? open_i : '0;
   assign head_open_next   = control_q.head_valid ? open_next_i : '0;
   assign head_counter     = control_q.head_valid ? counter_i : '0;
   assign head_counter_low = control_q.head_valid && counter_low_i;
+
+  assign hit_open_n       = entry_valid_q ? open_i : '0;
+  assign hit_open_next    = entry_valid_q ? open_next_i : '0;
+  assign hit_counter      = entry_valid_q ? counter_i : '0;
+  assign hit_counter_low  = entry_valid_q && counter_low_i;
 
   // ==========================================================================
   // Layer clock
   // ==========================================================================
 
   // The gates of the entries, the head, the newest crossing and the stale
-  // mark sit behind one gate of the layer, and the copy gates of the voted
-  // registers behind one gate per copy, so an empty layer clocks four gates
-  // instead of seventeen. Each of them opens on every enable of the gates
-  // behind it. The copies never share a gate, because a missed edge there
-  // would drop a load in all three.
+  // mark sit behind one gate of the layer on the data root of the ingest,
+  // and the copy gates of the voted registers behind one gate per copy on
+  // the copy roots, so an empty layer clocks four gates instead of
+  // seventeen. Each of them opens on every enable of the gates behind it.
+  // The copies never share a gate, because a missed edge there would drop a
+  // load in all three.
   logic       layer_clk;
   logic       copy_open;
   logic [2:0] copy_clk;
 
   lul_clock_gate u_clock_gate_layer (
-      .clk_i        (clk_i),
-      .enable_i     (valid_i || control_q.head_valid || !rst_ni),
+      .clk_i        (root_clk_i),
+      .enable_i     (entry_valid_q || control_q.head_valid || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (layer_clk)
   );
 
-  assign copy_open = valid_i || control_q.head_valid || flush_i || clear_i || refresh_i || !rst_ni;
+  assign copy_open = entry_valid_q || control_q.head_valid || flush_i || clear_i || refresh_i ||
+                     !rst_ni;
 
   for (genvar copy = 0; copy < 3; copy++) begin : g_copy_gate
     lul_clock_gate u_clock_gate_copy (
-        .clk_i        (clk_i),
+        .clk_i        (copy_root_clk_i[copy]),
         .enable_i     (copy_open),
         .test_enable_i(1'b0),
         .clk_o        (copy_clk[copy])
@@ -176,10 +230,16 @@ module lul_ingest_layer #(
   // Entries
   // ==========================================================================
 
+  // The encoder takes the arriving hit, or the corrected head in a cycle
+  // without one, and holds still otherwise.
+  lul_pkg::lul_hit_t encode_data;
+
+  assign encode_data = (head_valid && head_single && !entry_valid_q) ? head_hit : entry_hit_q;
+
   lul_secded_enc #(
       .DataWidth(32)
   ) u_enc (
-      .data_i(hit),
+      .data_i(encode_data),
       .code_o(push_code)
   );
 
@@ -209,14 +269,14 @@ module lul_ingest_layer #(
 
   lul_clock_gate u_clock_gate_head (
       .clk_i        (layer_clk),
-      .enable_i     (head_load),
+      .enable_i     (head_load || head_write_back),
       .test_enable_i(1'b0),
       .clk_o        (head_clk)
   );
 
   // A hit refused at an empty layer is loaded too, and stays invalid.
   always_ff @(posedge head_clk) begin
-    if (head_load) head_code_q <= take_store ? store_code : push_code;
+    if (head_load || head_write_back) head_code_q <= take_store ? store_code : push_code;
   end
 
   // The store decode serves the match of the next head only.
@@ -277,9 +337,9 @@ module lul_ingest_layer #(
     if (flush_i || draining_o) control_d.drain = drain_d;
   end
 
-  // A hit that is refused reloads the same state. The valid input stands
+  // A hit that is refused reloads the same state. The entry valid bit stands
   // for the push in the enable, which would otherwise wait for the compares.
-  assign control_load = valid_i || pop || flush_i || clear_i;
+  assign control_load = entry_valid_q || pop || flush_i || clear_i;
 
   lul_tmr_reg #(
       .T         (control_t),
@@ -332,8 +392,8 @@ module lul_ingest_layer #(
   assign hold_move   = (head_hit.crossing == head_open_next);
   assign store_stay  = (store_hit.crossing == head_open_n);
   assign store_move  = (store_hit.crossing == head_open_next);
-  assign bypass_stay = (hit_i.crossing == open_i);
-  assign bypass_move = (hit_i.crossing == open_next_i);
+  assign bypass_stay = (entry_hit_q.crossing == hit_open_n);
+  assign bypass_move = (entry_hit_q.crossing == hit_open_next);
 
   // The selects never wait for the acceptance of the arriving hit. When the
   // head neither stays nor comes from the store, only a pushed hit can
@@ -353,7 +413,7 @@ module lul_ingest_layer #(
   assign double_d                   = take_store ? store_double : head_stays && head_double;
   assign head_flags_d.match         = control_d.head_valid && !double_d && head_open_d;
   assign head_flags_d.uncorrectable = control_d.head_valid && double_d;
-  assign head_flags_load            = head_valid || valid_i || refresh_i;
+  assign head_flags_load            = head_valid || entry_valid_q || refresh_i;
 
   lul_tmr_reg #(
       .T         (head_flags_t),
@@ -417,7 +477,7 @@ module lul_ingest_layer #(
 
   lul_clock_gate u_clock_gate_stale (
       .clk_i        (layer_clk),
-      .enable_i     (head_valid || valid_i || !rst_ni),
+      .enable_i     (head_valid || entry_valid_q || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (stale_clk)
   );
@@ -485,12 +545,14 @@ module lul_ingest_layer #(
   logic               push_close;
   logic               push_hold;
 
-  assign hit_low = (hit_i.crossing < open_i);
-  assign hit_in_orbit = (hit_i.crossing < orbit_i);
-  assign hit_open = (hit_i.crossing == open_i);
-  assign hit_within = hit_in_orbit && not_after(hit_i.crossing, hit_low, counter_i, counter_low_i);
-  assign newest_low = (newest_q < open_i);
-  assign hit_behind = not_after(hit_i.crossing, hit_low, newest_q, newest_low);
+  assign hit_low = (entry_hit_q.crossing < hit_open_n);
+  assign hit_in_orbit = (entry_hit_q.crossing < orbit_i);
+  assign hit_open = (entry_hit_q.crossing == hit_open_n);
+  assign hit_within = hit_in_orbit && not_after(
+      entry_hit_q.crossing, hit_low, hit_counter, hit_counter_low
+  );
+  assign newest_low = (newest_q < hit_open_n);
+  assign hit_behind = not_after(entry_hit_q.crossing, hit_low, newest_q, newest_low);
 
   // entries left after this cycle's pop, none of them being flushed
   assign live_count = count - drain;
@@ -504,14 +566,14 @@ module lul_ingest_layer #(
   assign room_close = !full || draining_o || close_pop;
   assign room_hold = !full || draining_o;
 
-  assign late_close = valid_i && !fits_close;
-  assign order_close = valid_i && fits_close && behind_close;
-  assign overflow_close = valid_i && fits_close && !behind_close && !room_close;
+  assign late_close = entry_valid_q && !fits_close;
+  assign order_close = entry_valid_q && fits_close && behind_close;
+  assign overflow_close = entry_valid_q && fits_close && !behind_close && !room_close;
   assign push_close = take && fits_close && !behind_close && room_close;
 
-  assign late_hold = valid_i && !fits_hold;
-  assign order_hold = valid_i && fits_hold && behind_hold;
-  assign overflow_hold = valid_i && fits_hold && !behind_hold && !room_hold;
+  assign late_hold = entry_valid_q && !fits_hold;
+  assign order_hold = entry_valid_q && fits_hold && behind_hold;
+  assign overflow_hold = entry_valid_q && fits_hold && !behind_hold && !room_hold;
   assign push_hold = take && fits_hold && !behind_hold && room_hold;
 
   assign pop = draining_o || (close_i && close_pop);
@@ -521,12 +583,12 @@ module lul_ingest_layer #(
   assign overflow_o = close_i ? overflow_close : overflow_hold;
   assign push = close_i ? push_close : push_hold;
 
-  // The gate opens on the valid input, because the push waits for the close.
+  // The gate opens on the entry, because the push waits for the close.
   logic newest_clk;
 
   lul_clock_gate u_clock_gate_newest (
       .clk_i        (layer_clk),
-      .enable_i     (valid_i || !rst_ni),
+      .enable_i     (entry_valid_q || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (newest_clk)
   );
@@ -535,7 +597,7 @@ module lul_ingest_layer #(
     if (!rst_ni) begin
       newest_q <= '0;
     end else if (push) begin
-      newest_q <= hit.crossing;
+      newest_q <= entry_hit_q.crossing;
     end
   end
 
@@ -555,12 +617,14 @@ module lul_ingest_layer #(
   assign discard_o   = close_i && head_drop;
   assign ecc_error_o = close_i && head_valid && head_bad;
   assign flush_o     = draining_o;
-  assign corrected_o = pop && head_single;
+  assign corrected_o = (pop && head_single) || head_write_back;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // reset read as data in the disable condition, simulation only
   /* verilator lint_off SYNCASYNCNET */
@@ -606,10 +670,35 @@ module lul_ingest_layer #(
   else $error("lul_ingest_layer: voted state loads behind a closed copy gate");
 
   a_layer_gate_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (store_write || head_load || push) |->
-      (valid_i || control_q.head_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (store_write || head_load || head_write_back || push) |->
+      (entry_valid_q || control_q.head_valid))
   else $error("lul_ingest_layer: entry or head loads behind a closed layer gate");
+
+  // entry stage: every presented hit is registered whole, and the next cycle
+  // gives it exactly one verdict
+  a_entry_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |=> entry_valid_q && (entry_hit_q == $past(hit_i)))
+  else $error("lul_ingest_layer: presented hit missing from the entry register");
+
+  a_entry_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_q |-> $onehot({push, late_o, order_o, overflow_o, cleared && !late_o && !order_o &&
+                                 !overflow_o}))
+  else $error("lul_ingest_layer: hit of the entry register without exactly one verdict");
+
+  a_entry_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !entry_valid_q |-> !push && !late_o && !order_o && !overflow_o && !store_write)
+  else $error("lul_ingest_layer: verdict without a hit in the entry register");
+
+  a_isolated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !entry_valid_q |-> (hit_open_n == '0) && (hit_counter == '0))
+  else $error("lul_ingest_layer: crossing numbers reach the hit compares of an idle layer");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

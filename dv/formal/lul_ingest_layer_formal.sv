@@ -25,6 +25,8 @@ module lul_ingest_layer_formal (
 
   typedef logic [CountWidth-1:0] count_t;
 
+  logic                    entry_valid;
+  logic                    head_valid;
   logic                    match;
   logic                    hit_valid;
   lul_pkg::lul_event_hit_t hit;
@@ -40,9 +42,11 @@ module lul_ingest_layer_formal (
   lul_ingest_layer #(
       .Depth(Depth)
   ) u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .refresh_i    (refresh_i),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .root_clk_i     (clk_i),
+      .copy_root_clk_i({3{clk_i}}),
+      .refresh_i      (refresh_i),
       .valid_i      (valid_i),
       .hit_i        (hit_i),
       .orbit_i      (orbit_i),
@@ -55,6 +59,8 @@ module lul_ingest_layer_formal (
       .lap_i        (lap_i),
       .flush_i      (flush_i),
       .clear_i      (1'b0),
+      .entry_valid_o(entry_valid),
+      .head_valid_o (head_valid),
       .match_o      (match),
       .hit_valid_o  (hit_valid),
       .hit_o        (hit),
@@ -72,13 +78,17 @@ module lul_ingest_layer_formal (
   // Handshake seen at the ports
   // ==========================================================================
 
-  // A hit is taken unless one of the three drop pulses names it, and a head
-  // leaves with a flush pulse or at a close with a hit, discard or error.
-  logic   started_q = 1'b0;
-  logic   check;
-  logic   push;
-  logic   pop;
-  count_t count_q;
+  // A hit is judged in the cycle after it is presented, and taken unless one
+  // of the three drop pulses names it then. A head leaves with a flush pulse
+  // or at a close with a hit, discard or error. The inputs from the aligner
+  // are free, and so belong to the cycle of the judgement.
+  logic              started_q = 1'b0;
+  logic              check;
+  logic              presented_q;
+  lul_pkg::lul_hit_t presented_hit_q;
+  logic              push;
+  logic              pop;
+  count_t            count_q;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
@@ -86,8 +96,20 @@ module lul_ingest_layer_formal (
     if (!started_q) assume (!rst_ni);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) presented_hit_q <= hit_i;
+  end
+
   assign check = started_q && rst_ni;
-  assign push  = valid_i && !late && !order && !overflow;
+  assign push  = presented_q && !late && !order && !overflow;
   assign pop   = draining || (close_i && (hit_valid || discard || ecc_error));
 
   // ==========================================================================
@@ -113,7 +135,7 @@ module lul_ingest_layer_formal (
       .push_i    (push),
       .pop_i     (pop),
       .track_i   (track_i),
-      .data_i    (hit_i),
+      .data_i    (presented_hit_q),
       .count_o   (count_q),
       .inside_a_o(inside_a),
       .inside_b_o(inside_b),
@@ -177,12 +199,15 @@ module lul_ingest_layer_formal (
 
   always_comb begin
     if (check) begin
+      p_entry : assert (entry_valid == presented_q &&
+                        (!presented_q || u_dut.entry_hit_q == presented_hit_q));
+      p_judged : assert (presented_q || (!late && !order && !overflow && !u_dut.push));
       p_pop : assert (pop == u_dut.pop);
       p_push : assert (push == u_dut.push);
       p_count : assert (u_dut.count == count_q);
       p_drain : assert (u_dut.drain <= count_q);
       p_store : assert (u_dut.head_valid || u_dut.store_empty);
-      p_flags : assert (u_dut.head_valid || (!u_dut.match_q && !u_dut.double_q && !u_dut.stale_q));
+      p_flags : assert (head_valid || (!u_dut.match_q && !u_dut.double_q && !u_dut.stale_q));
       p_data_a : assert (!leave_a || u_dut.head_hit == data_a);
       p_data_b : assert (!leave_b || u_dut.head_hit == data_b);
       p_sent : assert (!(expect_a || expect_b) || hit == sent);

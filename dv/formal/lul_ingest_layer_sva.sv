@@ -8,8 +8,8 @@ module lul_ingest_layer_sva #(
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
-    input logic                    valid_i,
-    input lul_pkg::lul_hit_t       hit_i,
+    input logic                    entry_valid_q,
+    input lul_pkg::lul_hit_t       entry_hit_q,
     input logic                    close_i,
     input logic                    flush_i,
     input logic                    clear_i,
@@ -28,11 +28,13 @@ module lul_ingest_layer_sva #(
     input lul_pkg::lul_hit_t       head_hit,
     input logic                    head_double,
     input logic [lul_pkg::HitCodeBits-1:0] head_code_q,
-    input logic                    head_load
+    input logic                    head_load,
+    input logic                    head_write_back
 );
 
   // Every taken hit is kept in a model queue, so each leaving head is
-  // checked and not only two tracked ones as in the proof.
+  // checked and not only two tracked ones as in the proof. The hits are
+  // judged from the entry register, a cycle after the ports.
   lul_pkg::lul_hit_t       model[$];
   lul_pkg::lul_hit_t       model_head;
   lul_pkg::lul_event_hit_t sent;
@@ -61,10 +63,10 @@ module lul_ingest_layer_sva #(
 
   always_ff @(posedge clk_i) begin
     head_code_last_q <= head_code_q;
-    loaded_q         <= head_load;
+    loaded_q         <= head_load || head_write_back;
   end
 
-  assign push_seen = valid_i && !late_o && !order_o && !overflow_o && !(clear_i && !flush_i);
+  assign push_seen = entry_valid_q && !late_o && !order_o && !overflow_o && !(clear_i && !flush_i);
   assign pop_seen  = draining_o || (close_i && (hit_valid_o || discard_o || ecc_error_o));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +74,7 @@ module lul_ingest_layer_sva #(
       model.delete();
     end else begin
       if (pop_seen && model.size() != 0) void'(model.pop_front());
-      if (push_seen) model.push_back(hit_i);
+      if (push_seen) model.push_back(entry_hit_q);
       if (clear_i && !flush_i) while (model.size() > 32'(kept)) void'(model.pop_back());
     end
   end

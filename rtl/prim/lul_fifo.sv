@@ -109,6 +109,8 @@ module lul_fifo #(
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is
   // harmless in simulation-only code.
@@ -127,5 +129,6 @@ module lul_fifo #(
   else $error("lul_fifo: pointers disagree with the count");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -11,6 +11,7 @@ module tb_ingest;
   localparam int PrintLimit = 20;
   localparam int EccLayer = 5;
   localparam int Cycles = 4000;
+  localparam int RefreshPeriod = 64;
 
   // ==========================================================================
   // Model types
@@ -59,6 +60,24 @@ module tb_ingest;
 
   always #5 clk = !clk;
 
+  // The aligner runs one cycle behind the ports, after the entry stage. The
+  // road builder's ready and the configuration reach it without that stage,
+  // so they are delayed here to meet the cycle they belong to in the model.
+  // A committed orbit length is delayed inside the block.
+  logic        ready_q;
+  lul_config_t cfg_q;
+  lul_config_t cfg_dut;
+
+  always @(posedge clk) begin
+    ready_q <= ready;
+    cfg_q   <= cfg;
+  end
+
+  always_comb begin
+    cfg_dut              = cfg_q;
+    cfg_dut.orbit_length = cfg.orbit_length;
+  end
+
   lul_ingest #(
       .Cfg(Cfg)
   ) dut (
@@ -68,10 +87,10 @@ module tb_ingest;
       .bunch_reset_i(bunch_reset),
       .layer_valid_i(layer_valid),
       .layer_hit_i  (layer_hit),
-      .config_i     (cfg),
+      .config_i     (cfg_dut),
       .event_valid_o(event_valid),
       .event_o      (event_data),
-      .event_ready_i(ready),
+      .event_ready_i(ready_q),
       .events_o     (events),
       .loss_o       (loss)
   );
@@ -104,6 +123,12 @@ module tb_ingest;
   lul_ingest_events_t exp_events;
   logic               exp_loss;
 
+  // the outputs the block gives one cycle later
+  logic               due_valid;
+  lul_event_t         due_event;
+  lul_ingest_events_t due_events;
+  logic               due_loss;
+
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
@@ -116,6 +141,13 @@ module tb_ingest;
   int                 tally         [int'(Reasons)] [Layers];
   lul_event_t         seen          [            $];
   int                 seen_disabled;
+  int                 loss_seen;
+  int                 track_cycles;
+  int                 root_edges;
+  int                 copy_root_edges;
+
+  always @(posedge dut.root_clk) root_edges++;
+  always @(posedge dut.copy_root_clk[0]) copy_root_edges++;
 
   function automatic void fail(string message);
     mismatches++;
@@ -147,6 +179,8 @@ module tb_ingest;
     mismatches = 0;
     seen.delete();
     seen_disabled = 0;
+    loss_seen     = 0;
+    track_cycles  = 0;
     for (int r = 0; r < Reasons; r++) for (int l = 0; l < Layers; l++) tally[r][l] = 0;
   endtask
 
@@ -198,7 +232,7 @@ module tb_ingest;
           end
         end
         held_before <= int'(dut.g_layer[l].u_layer.count);
-        arrived     <= int'(layer_valid[l]);
+        arrived     <= int'(dut.g_layer[l].u_layer.entry_valid_q);
         to_event    <= int'(dut.close && dut.hit_valid[l]);
         reasons     <= int'(events.late[l]) + int'(events.order[l]) +
             int'(events.overflow[l]) + int'(events.discard[l]) + int'(events.flush[l]) +
@@ -296,6 +330,10 @@ module tb_ingest;
     m_orbit   = int'(cfg.orbit_length);
     m_closed  = m_orbit - 1;
     foreach (m_fifo[l]) m_fifo[l].delete();
+    due_valid  = 1'b0;
+    due_event  = '0;
+    due_events = '0;
+    due_loss   = 1'b0;
   endfunction
 
   function automatic void model_step();
@@ -344,6 +382,10 @@ module tb_ingest;
       if (pop) begin
         if (head.error == Single) exp_events.corrected[l] = 1'b1;
         void'(m_fifo[l].pop_front());
+      end else if (head.error == Single && !layer_valid[l]) begin
+        // a waiting head takes its corrected word in a cycle without a hit
+        exp_events.corrected[l] = 1'b1;
+        m_fifo[l][0].error = Clean;
       end
     end
 
@@ -413,28 +455,28 @@ module tb_ingest;
 
   function automatic void check_outputs();
     string message;
-    if (event_valid !== exp_valid) begin
-      message = $sformatf("event_valid %b, expected %b", event_valid, exp_valid);
-      fail($sformatf("cycle %0d: %s (crossing %0d)", cycle_count, message, exp_event.crossing));
-    end else if (exp_valid && (event_data !== exp_event)) begin
+    if (event_valid !== due_valid) begin
+      message = $sformatf("event_valid %b, expected %b", event_valid, due_valid);
+      fail($sformatf("cycle %0d: %s (crossing %0d)", cycle_count, message, due_event.crossing));
+    end else if (due_valid && (event_data !== due_event)) begin
       message = $sformatf("event %0d mask %h", event_data.crossing, event_data.mask);
       fail($sformatf(
            "cycle %0d: %s, expected %0d mask %h",
            cycle_count,
            message,
-           exp_event.crossing,
-           exp_event.mask
+           due_event.crossing,
+           due_event.mask
            ));
     end
-    compare("late", events.late, exp_events.late);
-    compare("order", events.order, exp_events.order);
-    compare("overflow", events.overflow, exp_events.overflow);
-    compare("discard", events.discard, exp_events.discard);
-    compare("flush", events.flush, exp_events.flush);
-    compare("ecc_error", events.ecc_error, exp_events.ecc_error);
-    compare("corrected", events.corrected, exp_events.corrected);
-    compare("lapped", Layers'(events.lapped), Layers'(exp_events.lapped));
-    compare("loss", Layers'(loss), Layers'(exp_loss));
+    compare("late", events.late, due_events.late);
+    compare("order", events.order, due_events.order);
+    compare("overflow", events.overflow, due_events.overflow);
+    compare("discard", events.discard, due_events.discard);
+    compare("flush", events.flush, due_events.flush);
+    compare("ecc_error", events.ecc_error, due_events.ecc_error);
+    compare("corrected", events.corrected, due_events.corrected);
+    compare("lapped", Layers'(events.lapped), Layers'(due_events.lapped));
+    compare("loss", Layers'(loss), Layers'(due_loss));
   endfunction
 
   function automatic void count_outputs();
@@ -448,20 +490,27 @@ module tb_ingest;
       tally[Corrected][l] += int'(events.corrected[l] === 1'b1);
     end
     tally[Lapped][0] += int'(events.lapped === 1'b1);
+    loss_seen += int'(loss === 1'b1);
+    track_cycles += int'(dut.track_q === 1'b1);
     if (event_valid === 1'b1) begin
       seen.push_back(event_data);
-      if (!cfg.enable) seen_disabled++;
+      if (!cfg_q.enable) seen_disabled++;
     end
   endfunction
 
-  // Inputs change just after a rising edge and outputs are checked at the
-  // falling edge, where the model takes the same inputs.
+  // Inputs change just after a rising edge. At the falling edge the model
+  // takes them, and the outputs are checked against the model's outputs of
+  // the cycle before.
   task automatic step();
-    refresh = (cycle_count % int'(Cfg.refresh_period)) == 0;
+    refresh = (cycle_count % RefreshPeriod) == 0;
     @(negedge clk);
-    model_step();
     check_outputs();
     count_outputs();
+    model_step();
+    due_valid  = exp_valid;
+    due_event  = exp_event;
+    due_events = exp_events;
+    due_loss   = exp_loss;
     @(posedge clk);
     #1;
     cycle_count++;
@@ -728,28 +777,51 @@ module tb_ingest;
     end_test();
   endtask
 
-  // Errors are deposited in place. A force on a flop that is released
-  // before the next edge leaves the flipped value in it.
-`define LUL_FLIP(target, bits) \
+  // Errors are deposited in place. A variable that is forced and released
+  // keeps the forced value until its flop loads again. The block runs a
+  // cycle behind the model, so a deposit waits for the next edge, where the
+  // block holds the state that the model holds at the call. The bits are
+  // taken at the call. Force and release run without a delay between them,
+  // so deposits of one edge cannot mix their words.
+`define LUL_FLIP_NOW(target, bits) \
     begin \
       corrupt_code = (target) ^ (bits); \
       force target = corrupt_code; \
-      #1 release target; \
+      release target; \
+    end
+
+`define LUL_FLIP(target, bits) \
+    begin \
+      automatic logic [HitCodeBits-1:0] flip_bits = (bits); \
+      fork \
+        begin \
+          @(posedge clk); \
+          #2; \
+          `LUL_FLIP_NOW(target, flip_bits) \
+        end \
+      join_none \
     end
 
   // entry k of the store of the error layer, k = 0 being next behind the head
   task automatic flip_store(int entry, logic [HitCodeBits-1:0] bits);
-    int slot = (int'(dut.g_layer[EccLayer].u_layer.control_q.read_ptr) + entry) % Depth;
-    case (slot)
-      0: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[0], bits)
-      1: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[1], bits)
-      2: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[2], bits)
-      3: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[3], bits)
-      4: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[4], bits)
-      5: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[5], bits)
-      6: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[6], bits)
-      default: `LUL_FLIP(dut.g_layer[EccLayer].u_layer.storage_q[7], bits)
-    endcase
+    fork
+      begin
+        int slot;
+        @(posedge clk);
+        #2;
+        slot = (int'(dut.g_layer[EccLayer].u_layer.control_q.read_ptr) + entry) % Depth;
+        case (slot)
+          0: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[0], bits)
+          1: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[1], bits)
+          2: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[2], bits)
+          3: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[3], bits)
+          4: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[4], bits)
+          5: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[5], bits)
+          6: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[6], bits)
+          default: `LUL_FLIP_NOW(dut.g_layer[EccLayer].u_layer.storage_q[7], bits)
+        endcase
+      end
+    join_none
   endtask
 
   task automatic test_single_error();
@@ -813,10 +885,12 @@ module tb_ingest;
 
   // Errors deposited in heads that wait in their registers. The head of the
   // error layer is N and matches when it turns uncorrectable, so it must
-  // leave the match at once. A waiting head is never reloaded, so the
-  // deposited words stay until the heads leave.
+  // leave the match at once. A waiting head with a single-bit error takes
+  // its corrected word back and counts it then, so a second upset of the
+  // same word is again corrected and counted, and the head leaves without a
+  // further count.
   task automatic test_head_errors();
-    logic [HitCodeBits-1:0] single_word;
+    logic [HitCodeBits-1:0] clean_word;
     begin_test("single- and double-bit errors in waiting heads");
     start(3564, 2, 1, 1);
     ready = 1'b0;
@@ -838,18 +912,26 @@ module tb_ingest;
     m_fifo[EccLayer+1][0].error = Single;
     `LUL_FLIP(dut.g_layer[EccLayer+3].u_layer.head_code_q, HitCodeBits'(1) << 37)
     m_fifo[EccLayer+3][0].error = Single;
-    single_word = corrupt_code;
+    clean_word = dut.g_layer[EccLayer+3].u_layer.head_code_q;
     steps(12);
-    expect_true(dut.g_layer[EccLayer+3].u_layer.head_code_q == single_word,
-                "waiting head reloaded");
+    expect_true(dut.g_layer[EccLayer+3].u_layer.head_code_q == clean_word,
+                "corrected head not written back");
+    expect_true(tally[Corrected][EccLayer+3] == 1, "write-back not counted once");
+
+    // a second upset of the written-back word, another bit
+    `LUL_FLIP(dut.g_layer[EccLayer+3].u_layer.head_code_q, HitCodeBits'(1) << 4)
+    m_fifo[EccLayer+3][0].error = Single;
+    steps(6);
+    expect_true(dut.g_layer[EccLayer+3].u_layer.head_code_q == clean_word,
+                "second upset not written back");
 
     ready = 1'b1;
     steps(20);
     expect_true(seen_event(80, 6 << EccLayer), "event 80 wrong");
     expect_true(seen_event(81, 10 << EccLayer), "event 81 wrong");
     expect_true(tally[EccError][EccLayer] == 1, "uncorrectable head not reported");
-    expect_true(tally[Corrected][EccLayer+1] == 1 && tally[Corrected][EccLayer+3] == 1,
-                "corrected heads not reported");
+    expect_true(tally[Corrected][EccLayer+1] == 1 && tally[Corrected][EccLayer+3] == 2,
+                "corrected heads not reported once per upset");
     expect_true(drops() == 1, "unexpected drops");
     end_test();
   endtask
@@ -960,14 +1042,22 @@ module tb_ingest;
     expect_true(close_now() && model_open() == 50, "crossing 50 does not come to close");
 
     // The flags load in every cycle with a head, so the copy check of the
-    // register would see the deposited copy at the next edge.
+    // register would see the deposited copy at the next edge. The block
+    // reaches the close a cycle after the model.
     $assertkill(0, dut.g_layer[EccLayer].u_layer.u_head_flags, dut.g_layer[1].u_layer.u_head_flags);
-    flags = dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q ^ 6'b000001;
-    force dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q = flags;
-    #1 release dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q;
-    flags = dut.g_layer[1].u_layer.u_head_flags.copy_q ^ 6'b100000;
-    force dut.g_layer[1].u_layer.u_head_flags.copy_q = flags;
-    #1 release dut.g_layer[1].u_layer.u_head_flags.copy_q;
+    fork
+      begin
+        @(posedge clk);
+        #2;
+        flags = dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q ^ 6'b000001;
+        force dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q = flags;
+        #1 release dut.g_layer[EccLayer].u_layer.u_head_flags.copy_q;
+        flags = dut.g_layer[1].u_layer.u_head_flags.copy_q ^ 6'b100000;
+        force dut.g_layer[1].u_layer.u_head_flags.copy_q = flags;
+        #1 release dut.g_layer[1].u_layer.u_head_flags.copy_q;
+      end
+    join_none
+    step();
     step();
     step();
     $asserton(0, dut.g_layer[EccLayer].u_layer.u_head_flags, dut.g_layer[1].u_layer.u_head_flags);
@@ -1124,6 +1214,120 @@ module tb_ingest;
   endtask
 
   // ==========================================================================
+  // Entry stage and quiet crossings
+  // ==========================================================================
+
+  // Every layer is hit in the first cycle after reset, in the first cycle
+  // after 10,000 idle cycles and in the cycle of an in-phase bunch reset.
+  // While idle, the data root stays closed, the copy roots open only for
+  // the refresh strobe, and the closed pointer is tracked by the counter.
+  task automatic test_first_cycles();
+    int crossing;
+    int edges;
+    int copy_edges;
+    logic [Layers-1:0] all = '1;
+    begin_test("hits on every layer after reset, after an idle spell and at a bunch reset");
+    start(3564, 2, 1, 1);
+    for (int l = 0; l < Layers; l++) drive_hit(l, 0);
+    step();
+    steps(10);
+    expect_true(seen_event(0, all), "event 0 after reset missing");
+
+    steps(20);
+    edges = root_edges;
+    copy_edges = copy_root_edges;
+    steps(10000);
+    expect_true(dut.track_q === 1'b1, "closed pointer not tracked while idle");
+    expect_true(root_edges == edges, $sformatf("data root opened %0d times while idle",
+                                               root_edges - edges));
+    expect_true(copy_root_edges - copy_edges <= 10000 / RefreshPeriod + 1, $sformatf(
+                "copy roots opened %0d times in 10,000 idle cycles", copy_root_edges - copy_edges));
+    crossing = m_counter;
+    for (int l = 0; l < Layers; l++) drive_hit(l, crossing);
+    step();
+    steps(10);
+    expect_true(seen_event(crossing, all), "event after the idle spell missing");
+
+    steps(100);
+    run_to(3563, 1);
+    for (int l = 0; l < Layers; l++) drive_hit(l, 3563);
+    bunch_reset = 1'b1;
+    step();
+    steps(10);
+    expect_true(seen_event(3563, all), "event in the bunch-reset cycle missing");
+    expect_true(drops() == 0 && loss_seen == 0, "hits dropped");
+    expect_true(seen.size() == 3, "events other than the three offered");
+    end_test();
+  endtask
+
+  // With WINDOW = 1 a crossing closes in the first cycle of the next one. A
+  // hit presented in the second cycle of its crossing is taken, and a hit of
+  // the next crossing presented in the cycle after it is stored for that one.
+  task automatic test_second_cycle();
+    begin_test("window 1, hits in the second cycle of a crossing and the first of the next");
+    start(3564, 1, 1, 1);
+    steps(300);
+    run_to(40, 1);
+    drive_hit(3, 40);
+    drive_hit(4, 40);
+    step();
+    expect_true(m_counter == 41 && m_phase == 0, "model counter not at 41");
+    drive_hit(3, 41);
+    step();
+    steps(10);
+    expect_true(drops() == 0 && loss_seen == 0, "hits dropped");
+    expect_true(seen_event(40, (1 << 3) | (1 << 4)), "event 40 missing or wrong");
+    expect_true(seen_event(41, 1 << 3), "event 41 missing or wrong");
+    end_test();
+  endtask
+
+  // Hits in the cycle of an out-of-phase bunch reset, one at a layer that
+  // holds a hit and one at an empty layer, are flushed with the held hit.
+  task automatic test_hit_at_reset();
+    begin_test("hits in the cycle of an out-of-phase bunch reset");
+    start(3564, 4, 1, 1);
+    steps(300);
+    run_to(50, 0);
+    drive_hit(1, 50);
+    step();
+    run_to(51, 0);
+    drive_hit(1, 51);
+    drive_hit(2, 51);
+    bunch_reset = 1'b1;
+    step();
+    steps(10);
+    expect_true(tally[Flush][1] == 2 && tally[Flush][2] == 1, "hits of the reset cycle not flushed");
+    expect_true(total(Late) == 0, "hits of the reset cycle counted late");
+    expect_true(drops() == 3 && seen.size() == 0, "unexpected drops or events");
+    end_test();
+  endtask
+
+  // A hit that fits in the cycle in which ORBIT is committed is dropped with
+  // the held hits, quietly, and a hit of crossing 0 in the next cycle is
+  // taken under the new length.
+  task automatic test_hit_at_orbit_commit();
+    begin_test("hits in the cycle of an ORBIT commit");
+    start(3564, 3, 1, 0);
+    steps(300);
+    run_to(60, 0);
+    drive_hit(1, 60);
+    step();
+    run_to(61, 0);
+    cfg.orbit_length = 200;
+    drive_hit(1, 61);
+    drive_hit(2, 61);
+    step();
+    expect_true(m_counter == 0 && m_phase == 0, "model counter not restarted");
+    drive_hit(3, 0);
+    step();
+    cfg.enable = 1'b1;
+    steps(20);
+    expect_true(drops() == 0 && loss_seen == 0, "hits of the commit cycle counted or flagged");
+    expect_true(seen_event(0, 1 << 3) && seen.size() == 1, "event 0 under the new length wrong");
+    end_test();
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -1136,12 +1340,15 @@ module tb_ingest;
     return $urandom_range(4095);
   endfunction
 
-  task automatic test_random(int orbit, int hit_percent, int ready_percent, bit long_stalls = 0);
+  task automatic test_random(int orbit, int hit_percent, int ready_percent, bit long_stalls = 0,
+                            bit sparse = 0);
     int window = $urandom_range(7, 1);
     int hold = 0;
+    bit burst;
     int target;
-    begin_test($sformatf("random traffic, orbit %0d, hits %0d%%, ready %0d%%%s", orbit,
-                         hit_percent, ready_percent, long_stalls ? ", stalls over an orbit" : ""));
+    begin_test($sformatf("random traffic, orbit %0d, hits %0d%%, ready %0d%%%s%s", orbit,
+                         hit_percent, ready_percent, long_stalls ? ", stalls over an orbit" : "",
+                         sparse ? ", hits in one cycle of 40" : ""));
     start(orbit, window, $urandom_range(3), 1);
     for (int i = 0; i < Cycles; i++) begin
       // back-pressure in bursts, some of them longer than an orbit
@@ -1151,8 +1358,9 @@ module tb_ingest;
       ready = (hold == 0);
 
       target = pick_crossing(window);
+      burst = !sparse || ($urandom_range(39) == 0);
       for (int l = 0; l < Layers; l++) begin
-        if ($urandom_range(99) < hit_percent)
+        if (burst && $urandom_range(99) < hit_percent)
           drive_hit(l, ($urandom_range(3) == 0) ? pick_crossing(window) : target);
       end
 
@@ -1170,10 +1378,12 @@ module tb_ingest;
     steps(60);
     expect_true(total(Late) > 0 && total(Order) > 0 && seen.size() > 0, "random traffic too thin");
     if (long_stalls) expect_true(total(Lapped) > 0, "no crossing lapped");
+    if (sparse) expect_true(track_cycles > Cycles / 8, "closed pointer rarely tracked");
     end_test();
     $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded, %0d lapped",
              seen.size(), total(Late), total(Order), total(Overflow), total(Flush), total(Discard),
              total(Lapped));
+    $display("      %0d of %0d cycles with the closed pointer tracked", track_cycles, Cycles + 60);
   endtask
 
   // ==========================================================================
@@ -1208,6 +1418,10 @@ module tb_ingest;
     test_reset_at_lap();
     test_orbit_change();
     test_orbit_change_in_flush();
+    test_first_cycles();
+    test_second_cycle();
+    test_hit_at_reset();
+    test_hit_at_orbit_commit();
     test_random(37, 10, 80);
     test_random(24, 30, 60);
     test_random(64, 5, 95);
@@ -1215,6 +1429,9 @@ module tb_ingest;
     test_random(3564, 50, 40);
     test_random(37, 20, 80, 1);
     test_random(120, 40, 70, 1);
+    test_random(40, 30, 80, 0, 1);
+    test_random(3564, 20, 90, 0, 1);
+    test_random(24, 40, 60, 1, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
