@@ -46,6 +46,18 @@ units. ``lul_barrel`` and ``lul_endcap`` are thin wrappers that fix it.
 2.1 Ingest
 ----------
 
+Each layer takes its hit into an entry register on the free clock, behind a
+gate that its valid input opens directly, so the first hit after an idle spell,
+after reset or in a bunch-reset cycle is never lost to a closed root gate. The
+hit is judged in the next cycle. The bunch reset passes through an entry stage
+of its own (``u_bunch_entry``, voted), and a committed change of ORBIT is held
+pending for one cycle, so the crossing counter, the closed pointer, closes,
+flushes and clears all run one cycle behind the ports. A hit therefore meets
+the counter and closed pointer of the cycle in which it was presented, and the
+rules of the interface specification hold unchanged. The entry stage adds one
+cycle to the latency. The reset value of the bunch-reset entry is one, so the
+block leaves reset as it leaves a bunch reset.
+
 Each layer buffers up to 8 hits, every one of them with its (39,32) SECDED code.
 The oldest hit sits in a head register and the others in a store of 8 entries
 behind it, so the store never holds more than 7 and the slot at its write pointer
@@ -53,12 +65,17 @@ is always free. A hit that arrives behind a head is written to that slot before 
 is judged, and only the write pointer waits for the acceptance compares. A hit
 that arrives at an empty layer is loaded into the head register the same way and
 becomes valid only if it is accepted. The wide write enables therefore depend on
-the valid input and on flops alone, and the acceptance compares drive a few
+the entry valid bit and on flops alone, and the acceptance compares drive a few
 pointer bits.
 
-The head register loads only when the head changes. Its word is decoded where it
-is read, so a single-bit error is corrected in the event and counted when the hit
-leaves. The match of the head against N, the next crossing to close, and its
+The head register loads when the head changes. Its word is decoded where it is
+read, so a single-bit error is corrected in the event. A waiting head with a
+single-bit error is also written back with its corrected word, and counted then,
+in the first cycle in which no hit arrives at the layer, because the write-back
+shares the layer's encoder with the arriving hit. A head that leaves before its
+write-back is counted as it leaves.
+
+The match of the head against N, the next crossing to close, and its
 uncorrectable flag are registered. They are formed from the head, the store
 output or the arriving hit for both values N can take, and the pop and the move
 of N only select, so neither a decoder nor the 8:1 read multiplexer lies on the
@@ -89,13 +106,15 @@ State                                                  Bits   Held as
 =====================================================  =====  =============================
 head valid, read and write pointers, flush count       11     one voted register per layer
 head match and uncorrectable flags                     2      one voted register per layer
+bunch-reset entry                                      1      one voted register
 crossing counter, phase                                13     two voted registers
 closed pointer, span                                   24     two voted registers
-orbit length in use, started                           13     one voted register
+tracking bit                                           1      one voted register
+orbit length in use, started, change pending           14     one voted register
 =====================================================  =====  =============================
 
-The crossing of the newest buffered hit, which the order check reads, is a plain
-register.
+The crossing of the newest buffered hit, which the order check reads, and the
+entry registers of the layers are plain registers.
 
 Acceptance orders crossings by their distance from N modulo the orbit length. A
 crossing c ranks as the pair {c < N, c}, so the window checks compare crossings
@@ -140,47 +159,68 @@ is judged as usual and, if it fits, dropped with the others. Hits still draining
 front and leave with their flush pulses. When an out-of-phase reset falls in
 the cycle of the change, the reset is taken and every removed hit is counted.
 
+While no layer holds or receives a hit, every crossing closes without an event
+as soon as it is due, and the span settles to WINDOW in the cycle after a step of
+the counter and to WINDOW - 1 in the other. The voted tracking bit is then set,
+and the closed pointer and span stop in their registers. The span is the stopped
+value less the phase, and N lies that far behind the counter. The first cycle
+that leaves this pattern (a hit at the ports, a flush or a change of WINDOW)
+clears the bit and loads both registers with the values that they would have
+held. A hit at the ports clears it a cycle before the layer judges the hit, so
+the layers only ever read the registers. Only the voted crossing counter and its
+phase then move in idle.
+
+The ingest builds one data root (``u_root_gate``) and one root per TMR copy
+(``g_copy_root[k].u_copy_root_gate``) from ``clk_i``. The data root opens while
+an entry register or a layer holds a hit, and during reset. The copy roots open
+on the same terms, on a valid input at the ports directly, while the tracking bit
+is clear or about to clear, on a change of ORBIT and on the refresh strobe.
+Every voted register of the ingest other than the counter, its phase and the
+bunch-reset entry takes the copy roots through ``CopyClocks``. Each layer keeps
+its own gates behind the roots.
+
 The registers of a layer are clock-gated by the enables listed in the following
 table. Every gate is a ``lul_clock_gate`` of its own, and gates of registers
 with an asynchronous reset also open while the reset is low. The gates of the
-data registers sit behind the layer gate ``u_clock_gate_layer``, and the copy
-gates of the two voted registers behind three copy gates ``u_clock_gate_copy``,
-one per copy, which ``lul_tmr_reg`` takes with ``CopyClocks`` set. No gate is
-shared by two copies of a voted register.
+data registers sit behind the layer gate ``u_clock_gate_layer`` on the data
+root, and the copy gates of the two voted registers behind three copy gates
+``u_clock_gate_copy`` on the copy roots, one per copy, which ``lul_tmr_reg``
+takes with ``CopyClocks`` set. No gate is shared by two copies of a voted
+register.
 
 ==================================  =====================================  ===========
 Registers                           Gate opens on                          Hold mux
 ==================================  =====================================  ===========
+entry register (free clock)         valid input or a held entry            kept
 store entry k (8 per layer)         write of a hit behind the head to k    kept
-head register                       head load                              kept
-newest crossing                     valid input                            kept
-stale mark                          head valid or valid input              none
+head register                       head load or write-back                kept
+newest crossing                     entry valid                            kept
+stale mark                          head valid or entry valid              none
 control state, head flags           load or refresh, per copy              kept
 ==================================  =====================================  ===========
 
-The layer gate opens on the valid input or a valid head, and each copy gate
-also on a flush, a clear and the refresh strobe, which covers every enable of
-the gates behind them. The newest crossing loads on the push, which waits for
-the close, so its gate opens on the valid input instead. The stale mark reloads
-its own next value on every edge and needs no hold. It is cleared in the cycle
-the last head leaves and in the cycle a hit arrives at an empty layer, so a new
-head never starts marked.
+The layer gate opens on a held entry or a valid head, and each copy gate also on
+a flush, a clear and the refresh strobe, which covers every enable of the gates
+behind them. The newest crossing loads on the push, which waits for the close,
+so its gate opens on the entry valid bit instead. The stale mark reloads its own
+next value on every edge and needs no hold. It is cleared in the cycle the last
+head leaves and in the cycle a hit arrives at an empty layer, so a new head
+never starts marked.
 
-The hit lines may carry anything while the valid input is low. The encoder of a
-layer therefore takes the hit through AND gates opened by the valid input, and
-the compares of the head and the store take N, N + 1 and the counter through
-gates opened by the head valid bit. The isolated nets carry a keep attribute, so
-that synthesis does not fold the gating into the logic behind it. The
-acceptance compares take the hit lines directly, because gating them put the
-valid input ahead of the push and that path 1.3 ns past the clock in synthesis.
-They still switch with the hit lines of an empty layer. A hit that fits in the
-cycle of a clear is not pushed, so the clear selects only the base of the write
-pointer and stays off the push path.
+The hit lines may carry anything while the valid input is low, and they then
+reach only the entry register's hold multiplexers. The acceptance compares read
+the entry register, and they take N, N + 1 and the counter through gates opened
+by its valid bit. The compares of the head and the store take them through gates
+opened by the head valid bit. The isolated nets carry a keep attribute, so that
+synthesis does not fold the gating into the logic behind it. Because the
+acceptance compares start from the entry register instead of the input ports,
+the input delay no longer lies on the path to the voted state. A hit that fits in
+the cycle of a clear is not pushed, so the clear selects only the base of the
+write pointer and stays off the push path.
 
-While the block is enabled and receives no hits, an empty layer clocks only its
-layer gate and its three copy gates, and its encoder and head compares hold
-still. The crossing counter, its phase, the closed pointer and the span see an
-edge at every crossing.
+While the block receives no hits, both roots stay closed apart from the refresh
+strobe, and only the entry gates, the bunch-reset entry, the crossing counter
+and its phase are clocked.
 
 2.2 Road builder
 ----------------
@@ -570,10 +610,10 @@ compared in full. The scrubber walks both parameter banks.
 
 Some registers carry no protection, because an upset there is rare and its
 effect bounded, or ends in a flag: the road builder's per-road hit counters,
-shift registers and write-out window bounds, the crossing of the newest hit of
-each layer, the register file's staged bytes, counters and status, the I2C
-target, the result-written flags of the fault manager, and the port and CRC
-registers of the parameter store. They are drawn in the upset campaign like
+shift registers and write-out window bounds, the entry register and the crossing
+of the newest hit of each layer, the register file's staged bytes, counters and
+status, the I2C target, the result-written flags of the fault manager, and the
+port and CRC registers of the parameter store. They are drawn in the upset campaign like
 every other flop.
 
 5. Slow control

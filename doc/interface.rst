@@ -187,6 +187,9 @@ the closed pointer P, the last crossing it closed. Crossing N = P + 1 closes in 
 first cycle in which d(N, counter) is at least WINDOW and the road builder can take
 an event. So with WINDOW = 1 a crossing closes once the counter has moved past it.
 
+A sender should hold a layer's hit lines steady while its valid bit is low. The
+block stays correct when the lines change in those cycles, at a cost in power.
+
 A hit is judged against the counter value of the cycle in which it is presented.
 A hit with crossing c that arrives in a cycle is judged against P', which is N
 when crossing N closes in that cycle and P otherwise. The hit is dropped as
@@ -232,9 +235,12 @@ throughout with the pointer P so kept.
 -----------------
 
 Every buffered hit, the hit waiting at the head of its buffer included, carries
-SECDED check bits. A single-bit error is corrected where the hit is read and counted
-in FIFO_CORRECTED. A hit with a double-bit error is discarded, counted in FIFO_ECC
-and DROP_L, and sets the loss flag.
+SECDED check bits. A single-bit error is corrected where the hit is read. The hit
+at the head of a buffer is also written back corrected while it waits, so that a
+second upset of the same word is again a single-bit error. Each corrected error
+is counted once in FIFO_CORRECTED, at the write-back or when the hit leaves,
+whichever comes first. A hit with a double-bit error is discarded, counted in
+FIFO_ECC and DROP_L, and sets the loss flag.
 
 5. Roads and candidates
 =======================

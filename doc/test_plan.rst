@@ -504,8 +504,10 @@ about 7 minutes of CPU time.
      - unbounded
      - 10 s (213 s)
    * - ``ingest_layer``
-     - The elastic FIFO of ``lul_ingest_layer`` at depth 4: a hit is taken
-       exactly when none of the late, order and overflow pulses names it, a
+     - The elastic FIFO of ``lul_ingest_layer`` at depth 4: the entry
+       register holds each presented hit whole for the next cycle, a hit is
+       taken exactly when none of the late, order and overflow pulses names
+       it in that cycle, no pulse comes without a hit in the entry register, a
        head leaves exactly when a flush, hit, discard or error pulse shows it,
        the count stays within the depth and the flush count within the count,
        and the two tracked hits leave in order with their decoded data, also
