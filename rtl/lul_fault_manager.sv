@@ -16,6 +16,7 @@ module lul_fault_manager
     input  logic         [     Slots-1:0][      1:0] slot_gen_i,
     input  logic                                     road_start_valid_i,
     input  logic                                     road_start_slot_i,
+    input  logic         [     Slots-1:0]            verdict_due_i,
     output lul_h_vec_t   [     Slots-1:0]            h_committed_o,
     output lul_c_vec_t   [     Slots-1:0]            c_committed_o,
     output lul_h_vec_t   [Cfg.copies-1:0][Slots-1:0] h_latest_o,
@@ -114,6 +115,8 @@ module lul_fault_manager
   logic            clear_third  [Slots];
   commit_t         commit_q;
   commit_t         commit_d;
+  logic            root_clk;
+  logic  [    2:0] copy_root_clk;
 
   // Each buffer of each slot has its own gate, opened by a result for it. The write condition
   // stays on every entry, because an extra edge from an upset gate latch must not load the
@@ -137,7 +140,7 @@ module lul_fault_manager
       end
 
       lul_clock_gate u_clock_gate_buffer (
-          .clk_i        (clk_i),
+          .clk_i        (root_clk),
           .enable_i     (buffer_enable),
           .test_enable_i(1'b0),
           .clk_o        (buffer_clk)
@@ -184,6 +187,14 @@ module lul_fault_manager
   end
 
   // written entries and parameter errors since the last verdict
+  typedef struct packed {
+    logic [Buffers-1:0][Units:0] written;
+    logic                        param_error;
+  } flags_t;
+
+  flags_t flags_q[Slots];
+  flags_t flags_d[Slots];
+
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       param_error_d[s] = clear_third[s] ? 1'b0 : param_error_q[s];
@@ -202,6 +213,7 @@ module lul_fault_manager
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot_flags
     logic touched;
+    logic flags_enable;
 
     always_comb begin
       touched = clear_third[s];
@@ -210,45 +222,56 @@ module lul_fault_manager
       end
     end
 
-    logic flags_enable;
-    logic flags_clk;
-
-    // The gate opens on every result and road start of the slot, every commit cycle and in
-    // reset. This superset of touched keeps the generation compare of the verdict, which lies on
-    // the slowest path of the engine, off the gate enable.
+    // The register loads on every result and road start of the slot and every commit cycle.
+    // This superset of touched keeps the generation compare of the verdict, which lies on the
+    // slowest path of the engine, off the gate enables, and a load that is not touched writes
+    // the voted value back.
     always_comb begin
-      flags_enable = commit_q.valid || (road_start_valid_i && (road_start_slot_i == 1'(s)))
-                     || !rst_ni;
+      flags_enable = commit_q.valid || (road_start_valid_i && (road_start_slot_i == 1'(s)));
       for (int c = 0; c < Copies; c++) begin
         if (result_i[c].valid && (result_i[c].tag.slot == 1'(s))) flags_enable = 1'b1;
       end
     end
 
-    lul_clock_gate u_clock_gate_flags (
-        .clk_i        (clk_i),
-        .enable_i     (flags_enable),
-        .test_enable_i(1'b0),
-        .clk_o        (flags_clk)
-    );
-
-    always_ff @(posedge flags_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        written_q[s]     <= '{default: '0};
-        param_error_q[s] <= 1'b0;
-      end else if (touched) begin
-        written_q[s]     <= written_d[s];
-        param_error_q[s] <= param_error_d[s];
+    always_comb begin
+      flags_d[s] = flags_q[s];
+      if (touched) begin
+        for (int b = 0; b < Buffers; b++) flags_d[s].written[b] = written_d[s][b];
+        flags_d[s].param_error = param_error_d[s];
       end
     end
 
+    // Held in three copies, each behind a gate of its own, because one lost edge of a shared
+    // gate drops the written bits of both copies' results in the barrel build.
+    lul_tmr_reg #(
+        .T         (flags_t),
+        .ResetValue('0),
+        .CopyClocks(1'b1)
+    ) u_flags (
+        .clk_i     (clk_i),
+        .copy_clk_i(copy_root_clk),
+        .rst_ni    (rst_ni),
+        .enable_i (flags_enable),
+        .refresh_i(refresh_i),
+        .d_i      (flags_d[s]),
+        .q_o      (flags_q[s])
+    );
+
+    always_comb begin
+      for (int b = 0; b < Buffers; b++) written_q[s][b] = flags_q[s].written[b];
+      param_error_q[s] = flags_q[s].param_error;
+    end
+
+    // verilator coverage_off
 `ifndef SYNTHESIS
     // The enable is wider than the load, so no edge is lost whatever the generation compare says.
     /* verilator lint_off SYNCASYNCNET */
-    flags_gate_open_on_load :
+    flags_loaded_on_touch :
     assert property (@(posedge clk_i) disable iff (!rst_ni) touched |-> flags_enable)
-    else $error("flags of slot %0d loaded behind a closed gate", s);
+    else $error("flags of slot %0d touched without a load", s);
     /* verilator lint_on SYNCASYNCNET */
 `endif
+    // verilator coverage_on
   end
 
   // ==========================================================================
@@ -275,15 +298,58 @@ module lul_fault_manager
   // comes, and the road without a word, so the commit cycle is held in three copies.
   lul_tmr_reg #(
       .T         (commit_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_commit (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
       .enable_i (commit_d.valid || commit_q.valid),
       .refresh_i(refresh_i),
       .d_i      (commit_d),
       .q_o      (commit_q)
   );
+
+  // ==========================================================================
+  // Root clocks
+  // ==========================================================================
+
+  // Results, road starts, the refresh strobe and reset open the roots directly. A commit cycle
+  // is known a cycle ahead, so it wakes the roots from three flops on the free clock, one per
+  // copy root, and the data root takes their vote.
+  (* keep *) logic [2:0] wake_q;
+  logic       wake_voted;
+  logic       wake_now;
+  logic       root_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wake_q <= '0;
+    else wake_q <= {3{commit_d.valid}};
+  end
+
+  always_comb begin
+    wake_now = road_start_valid_i || refresh_i || !rst_ni;
+    for (int c = 0; c < Copies; c++) wake_now |= result_i[c].valid;
+  end
+
+  assign wake_voted  = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
+  assign root_enable = wake_voted || wake_now;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (root_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (wake_q[k] || wake_now),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
 
   // ==========================================================================
   // Compare and vote
@@ -303,7 +369,10 @@ module lul_fault_manager
   head_t  vote_head;
 
   assign commit_slot = commit_q.slot;
-  assign current     = commit_q.valid && (commit_q.gen == slot_gen_i[commit_slot]);
+  // A commit cycle that the sequencer's schedule does not expect comes from a repeated result and
+  // is ignored.
+  assign current     = commit_q.valid && (commit_q.gen == slot_gen_i[commit_slot])
+                       && verdict_due_i[commit_slot];
 
   // Every buffer is read whole in the commit cycle, so an upset in a stored result is caught.
   always_comb begin
@@ -428,10 +497,12 @@ module lul_fault_manager
 
     lul_tmr_reg #(
         .T         (lul_h_vec_t),
-        .ResetValue('0)
+        .ResetValue('0),
+        .CopyClocks(1'b1)
     ) u_h (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .clk_i     (clk_i),
+        .copy_clk_i(copy_root_clk),
+        .rst_ni    (rst_ni),
         .enable_i (enable),
         .refresh_i(refresh_i),
         .d_i      (h_d),
@@ -440,10 +511,12 @@ module lul_fault_manager
 
     lul_tmr_reg #(
         .T         (lul_c_vec_t),
-        .ResetValue('0)
+        .ResetValue('0),
+        .CopyClocks(1'b1)
     ) u_c (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .clk_i     (clk_i),
+        .copy_clk_i(copy_root_clk),
+        .rst_ni    (rst_ni),
         .enable_i (enable),
         .refresh_i(refresh_i),
         .d_i      (c_d),
@@ -468,6 +541,8 @@ module lul_fault_manager
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is harmless here.
   /* verilator lint_off SYNCASYNCNET */
@@ -578,6 +653,27 @@ module lul_fault_manager
     else $error("copy %0d delivered a result of pass %0d", c, result_i[c].tag.pass);
   end
 
+  // The wake flops are voted here, so one upset of them does not fire the checks.
+  logic tmr_load;
+  logic buffer_load;
+
+  always_comb begin
+    tmr_load    = u_commit.enable_i;
+    buffer_load = 1'b0;
+    for (int c = 0; c < Copies; c++) buffer_load |= accept[c];
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_root_check
+    copy_roots_open_on_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tmr_load || g_slot_flags[s].flags_enable || g_committed[s].enable |-> wake_voted || wake_now)
+    else $error("TMR register of slot %0d loaded behind closed copy roots", s);
+  end
+
+  root_open_on_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> root_enable)
+  else $error("result buffer loaded behind a closed root");
+
   verdict_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_o.valid |-> !$isunknown(
       verdict_o
@@ -637,5 +733,6 @@ module lul_fault_manager
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule
