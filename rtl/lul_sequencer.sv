@@ -28,6 +28,7 @@ module lul_sequencer
     output logic                              road_start_valid_o,
     output logic                              road_start_slot_o,
     input  verdict_t                          verdict_i,
+    output logic             [Slots-1:0]      verdict_due_o,
     output retire_t                           retire_o,
     input  logic                              retire_ready_i,
     output logic             [Slots-1:0]      slot_busy_o,
@@ -115,26 +116,32 @@ module lul_sequencer
   // Retire and release
   // ==========================================================================
 
+  logic                         root_clk;
+  logic        [           2:0] copy_root_clk;
   logic                         retire_slot_q;
   logic                         retire_slot;
   logic                         retire_valid;
   logic                         retire_accepted;
 
-  // The slot on show stays until taken, so retire_o holds while the output stage is full.
+  // The slot on show stays until taken, so retire_o holds while the output stage is full. A
+  // taken retire hands the turn to the other slot, because a slot reloaded in its retire cycle
+  // with a header error retires again at once and would otherwise hold the other slot back.
   assign retire_slot     = slot_retire[retire_slot_q].valid ? retire_slot_q : !retire_slot_q;
   assign retire_valid    = slot_retire[retire_slot].valid;
   assign retire_accepted = retire_valid && retire_ready_i;
 
   lul_tmr_reg #(
       .T         (logic),
-      .ResetValue(1'b0)
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
   ) u_retire_slot (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (retire_valid && (retire_slot != retire_slot_q)),
-      .refresh_i(refresh_i),
-      .d_i      (retire_slot),
-      .q_o      (retire_slot_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (retire_valid && (retire_accepted || (retire_slot != retire_slot_q))),
+      .refresh_i (refresh_i),
+      .d_i       (retire_accepted ? !retire_slot : retire_slot),
+      .q_o       (retire_slot_q)
   );
 
   always_comb begin
@@ -202,14 +209,16 @@ module lul_sequencer
 
   lul_tmr_reg #(
       .T         (read_tag_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_read (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (read_d.valid || read_q.valid),
-      .refresh_i(refresh_i),
-      .d_i      (read_d),
-      .q_o      (read_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (read_d.valid || read_q.valid),
+      .refresh_i (refresh_i),
+      .d_i       (read_d),
+      .q_o       (read_q)
   );
 
   // The macro output is slow, so the record is registered before the parity
@@ -217,17 +226,30 @@ module lul_sequencer
   // of a road, while later records are fetched ahead.
   lul_tmr_reg #(
       .T         (read_tag_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_record_tag (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (read_q.valid || record_tag_q.valid),
-      .refresh_i(refresh_i),
-      .d_i      (read_q),
-      .q_o      (record_tag_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (read_q.valid || record_tag_q.valid),
+      .refresh_i (refresh_i),
+      .d_i       (read_q),
+      .q_o       (record_tag_q)
   );
 
-  always_ff @(posedge clk_i) begin
+  // The gate opens on the voted read tag, a register, so the candidate load path stays off the
+  // enable.
+  logic record_clk;
+
+  lul_clock_gate u_clock_gate_record (
+      .clk_i        (root_clk),
+      .enable_i     (read_q.valid),
+      .test_enable_i(1'b0),
+      .clk_o        (record_clk)
+  );
+
+  always_ff @(posedge record_clk) begin
     if (read_q.valid) record_q <= record_data_i[read_q.layer[$clog2(RecordsPerWord)-1:0]];
   end
 
@@ -275,6 +297,7 @@ module lul_sequencer
         .issuing_head_i  (issuer_q.head),
         .issuing_pass_i  (issuer_q.pass),
         .verdict_i       (verdict_i),
+        .verdict_due_o   (verdict_due_o[s]),
         .abort_o         (abort[s]),
         .squash_o        (squash[s]),
         .retire_o        (slot_retire[s]),
@@ -293,6 +316,41 @@ module lul_sequencer
   end
 
   assign input_error_o = (cand_pop_o && header_error) || record_error[0] || record_error[1];
+
+  // ==========================================================================
+  // Root clocks
+  // ==========================================================================
+
+  // A waiting candidate, the refresh strobe and reset open the roots directly. Every other load
+  // belongs to a road that was loaded or busy in the cycle before, which wakes the roots from
+  // three flops on the free clock, one per copy root. The data root takes their vote.
+  (* keep *) logic [2:0] wake_q;
+  logic       wake_voted;
+  logic       wake_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wake_q <= '0;
+    else wake_q <= {3{cand_pop_o || slot_busy_o[0] || slot_busy_o[1]}};
+  end
+
+  assign wake_now   = cand_head_i.valid || refresh_i || !rst_ni;
+  assign wake_voted = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (wake_voted || wake_now),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (wake_q[k] || wake_now),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
 
   // ==========================================================================
   // Chunk choice
@@ -344,14 +402,16 @@ module lul_sequencer
 
   lul_tmr_reg #(
       .T         (issuer_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_issuer (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (issuer_enable),
-      .refresh_i(refresh_i),
-      .d_i      (issuer_d),
-      .q_o      (issuer_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (issuer_enable),
+      .refresh_i (refresh_i),
+      .d_i       (issuer_d),
+      .q_o       (issuer_q)
   );
 
   always_comb begin
@@ -374,6 +434,8 @@ module lul_sequencer
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is harmless here.
   /* verilator lint_off SYNCASYNCNET */
@@ -514,7 +576,22 @@ module lul_sequencer
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o.valid |-> !$isunknown(retire_o))
   else $error("retire with unknown bits");
 
+  // The wake flops are voted here, so one upset of them does not fire the checks.
+  logic tmr_load;
+
+  assign tmr_load = u_retire_slot.enable_i || u_read.enable_i || u_record_tag.enable_i
+                    || u_issuer.enable_i;
+
+  copy_roots_open_on_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tmr_load |-> wake_voted || wake_now)
+  else $error("TMR register loaded behind closed copy roots");
+
+  root_open_on_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q.valid |-> wake_voted || wake_now)
+  else $error("record register loaded behind a closed root");
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

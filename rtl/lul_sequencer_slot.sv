@@ -43,6 +43,7 @@ module lul_sequencer_slot
     input  logic         [           1:0] issuing_pass_i,
     // verdicts and retire
     input  verdict_t                      verdict_i,
+    output logic                          verdict_due_o,
     output logic                          abort_o,
     output logic                          squash_o,
     output retire_t                       retire_o,
@@ -191,89 +192,135 @@ module lul_sequencer_slot
   logic                  records_enable;
   logic                  pending_enable;
   logic                  gen_enable;
+  logic     [       2:0] copy_root_clk;
+
+  // ==========================================================================
+  // Root clocks
+  // ==========================================================================
+
+  // Every register of the slot is a TMR copy, so the slot has copy roots and no data root. A
+  // load, the refresh strobe and reset open them directly. Every other load belongs to a road
+  // that was loaded or busy in the cycle before, which wakes copy k from wake flop k on the free
+  // clock.
+  (* keep *) logic [2:0] wake_q;
+  logic       wake_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wake_q <= '0;
+    else wake_q <= {3{load_i || busy_o}};
+  end
+
+  assign wake_now = load_i || refresh_i || !rst_ni;
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (wake_q[k] || wake_now),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
+
+  // ==========================================================================
+  // TMR registers
+  // ==========================================================================
 
   lul_tmr_reg #(
       .T         (control_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_control (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (control_enable),
-      .refresh_i(refresh_i),
-      .d_i      (control_d),
-      .q_o      (control_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (control_enable),
+      .refresh_i (refresh_i),
+      .d_i       (control_d),
+      .q_o       (control_q)
   );
 
   lul_tmr_reg #(
       .T         (timer_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_timer (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (timer_enable),
-      .refresh_i(refresh_i),
-      .d_i      (timer_d),
-      .q_o      (timer_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (timer_enable),
+      .refresh_i (refresh_i),
+      .d_i       (timer_d),
+      .q_o       (timer_q)
   );
 
   lul_tmr_reg #(
       .T         (road_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_road (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (load_i),
-      .refresh_i(refresh_i),
-      .d_i      (road_d),
-      .q_o      (road_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (load_i),
+      .refresh_i (refresh_i),
+      .d_i       (road_d),
+      .q_o       (road_q)
   );
 
   lul_tmr_reg #(
       .T         (outcome_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_outcome (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (outcome_enable),
-      .refresh_i(refresh_i),
-      .d_i      (outcome_d),
-      .q_o      (outcome_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (outcome_enable),
+      .refresh_i (refresh_i),
+      .d_i       (outcome_d),
+      .q_o       (outcome_q)
   );
 
   lul_tmr_reg #(
       .T         (records_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_records (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (records_enable),
-      .refresh_i(refresh_i),
-      .d_i      (records_d),
-      .q_o      (records_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (records_enable),
+      .refresh_i (refresh_i),
+      .d_i       (records_d),
+      .q_o       (records_q)
   );
 
   lul_tmr_reg #(
       .T         (logic [Layers-1:0]),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_pending (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (pending_enable),
-      .refresh_i(refresh_i),
-      .d_i      (pending_d),
-      .q_o      (pending_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (pending_enable),
+      .refresh_i (refresh_i),
+      .d_i       (pending_d),
+      .q_o       (pending_q)
   );
 
   lul_tmr_reg #(
       .T         (logic [1:0]),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_gen (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (gen_enable),
-      .refresh_i(refresh_i),
-      .d_i      (gen_d),
-      .q_o      (gen_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (gen_enable),
+      .refresh_i (refresh_i),
+      .d_i       (gen_d),
+      .q_o       (gen_q)
   );
 
   // ==========================================================================
@@ -318,11 +365,12 @@ module lul_sequencer_slot
     record_input.drift = record_i.drift;
   end
 
-  // A verdict must arrive exactly when one is due, anything else is taken as lost state.
-  // A mismatch after a third pass is a double fault, after the first compare it asks for a rerun.
-  assign verdict_hit = verdict_i.valid && (verdict_i.slot == 1'(Index)) && running;
+  // A verdict is taken only in the cycle in which one is due. A verdict outside it comes from a
+  // repeated result and is ignored, and a missing one is taken as lost state. A mismatch after a
+  // third pass is a double fault, after the first compare it asks for a rerun.
   assign verdict_due = timer_q.due[VerdictDelay-1] && running;
-  assign verdict_lost = verdict_due != verdict_hit;
+  assign verdict_hit = verdict_i.valid && (verdict_i.slot == 1'(Index)) && verdict_due;
+  assign verdict_lost = verdict_due && !verdict_hit;
   assign verdict_early_head = verdict_hit && verdict_i.head && (control_q.state != SlotDrain);
 
   // The mismatch bit comes last, from the full compare in the fault manager.
@@ -574,6 +622,7 @@ module lul_sequencer_slot
     retire_o.crossing      = road_q.crossing;
   end
 
+  assign verdict_due_o  = verdict_due;
   assign abort_o        = running && abort;
   assign squash_o       = squash;
   assign record_error_o = record_error;
@@ -588,6 +637,8 @@ module lul_sequencer_slot
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is harmless here.
   /* verilator lint_off SYNCASYNCNET */
@@ -645,7 +696,20 @@ module lul_sequencer_slot
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_waiting |=> $stable(retire_o))
   else $error("slot %0d retire changed while waiting", Index);
 
+  // The wake flops are voted here, so one upset of them does not fire the check.
+  logic wake_voted;
+  logic tmr_load;
+
+  assign wake_voted = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
+  assign tmr_load   = control_enable || timer_enable || load_i || outcome_enable || records_enable
+                      || pending_enable || gen_enable;
+
+  copy_roots_open_on_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tmr_load |-> wake_voted || wake_now)
+  else $error("slot %0d loaded a TMR register behind closed copy roots", Index);
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule
