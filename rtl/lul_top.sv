@@ -216,6 +216,7 @@ module lul_top
   logic                    road_start_valid;
   logic                    road_start_slot;
   lul_verdict_t            verdict;
+  logic       [Slots-1:0]  verdict_due;
   lul_retire_t             retire;
   logic                    retire_ready;
   logic       [Slots-1:0]  slot_busy;
@@ -247,6 +248,7 @@ module lul_top
     .road_start_valid_o(road_start_valid),
     .road_start_slot_o (road_start_slot),
     .verdict_i         (verdict),
+    .verdict_due_o     (verdict_due),
     .retire_o          (retire),
     .retire_ready_i    (retire_ready),
     .slot_busy_o       (slot_busy),
@@ -394,6 +396,7 @@ module lul_top
     .slot_gen_i        (slot_gen),
     .road_start_valid_i(road_start_valid),
     .road_start_slot_i (road_start_slot),
+    .verdict_due_i     (verdict_due),
     .h_committed_o     (h_committed),
     .c_committed_o     (c_committed),
     .h_latest_o        (h_latest),
