@@ -71,7 +71,8 @@ unit-%: unit-sim-%
 # -----------------------------------------------------------------------------
 
 FORMAL_PROOFS := tmr_reg fifo ingest_layer candidate_queue fault_manager fault_manager_endcap \
-                 sequencer_port sequencer_port_endcap sequencer_bound sequencer_bound_endcap
+                 sequencer_port sequencer_port_endcap sequencer_bound sequencer_bound_endcap \
+                 sequencer_retire sequencer_retire_endcap
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 

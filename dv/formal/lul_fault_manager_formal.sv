@@ -15,6 +15,7 @@ module lul_fault_manager_formal
     input logic        [Slots-1:0][1:0] slot_gen_i,
     input logic                        road_start_valid_i,
     input logic                        road_start_slot_i,
+    input logic        [Slots-1:0]     verdict_due_i,
     input logic                        track_slot_i,
     input logic        [1:0]           track_buffer_i,
     input logic        [UnitWidth-1:0] track_unit_i
@@ -46,6 +47,7 @@ module lul_fault_manager_formal
       .slot_gen_i        (slot_gen_i),
       .road_start_valid_i(road_start_valid_i),
       .road_start_slot_i (road_start_slot_i),
+      .verdict_due_i     (verdict_due_i),
       .h_committed_o     (h_committed),
       .c_committed_o     (c_committed),
       .h_latest_o        (h_latest),

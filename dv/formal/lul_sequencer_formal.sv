@@ -4,6 +4,7 @@
 
 module lul_sequencer_formal
   import lul_pkg::*;
+  import lul_sequencer_bound_pkg::*;
 #(
     parameter bit Endcap = 1'b0,
     parameter int Part   = 0,
@@ -19,6 +20,7 @@ module lul_sequencer_formal
     input logic [RecordsPerWord-1:0] record_parity_i,
     input logic                      bank_active_i,
     input logic                      lose_i,
+    input logic                      extra_i,
     input lul_verdict_t              verdict_i,
     input logic                      retire_ready_i,
     input logic [    LayerWidth-1:0] layer_i
@@ -31,23 +33,16 @@ module lul_sequencer_formal
   localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
   localparam logic [1:0] ThirdPass = 2'd2;
 
-  localparam int unsigned ChunkCycles   = Units;
-  localparam int unsigned VerdictDelay  = 5;
-  localparam int unsigned RecordDelay   = 2;
-  localparam int unsigned FirstPasses   = LastPass + 1;
-  localparam int unsigned StepBound     = RecordDelay + (FirstPasses + 1) * 2 * ChunkCycles
-                                          + 2 * VerdictDelay;
-  // A finished slot can wait while the other slot retires header-error
-  // candidates back to back, at most QueueDepth + 1 of them.
-  localparam int unsigned RetireWait    = QueueDepth + 1;
-  localparam int unsigned EndBound      = StepBound + RetireWait + 1;
+  localparam int unsigned StepBound     = step_bound(Cfg);
+  localparam int unsigned EndBound      = end_bound(Cfg);
   localparam int unsigned ArrivalCycles = RecordWords;
 
   // property groups, one per run
-  localparam int PartBound = 0;
-  localparam int PartLayer = 1;
-  localparam int PartStall = 2;
-  localparam bit Stall     = Part == PartStall;
+  localparam int PartBound  = 0;
+  localparam int PartLayer  = 1;
+  localparam int PartStall  = 2;
+  localparam int PartRetire = 3;
+  localparam bit Stall      = Part == PartStall || Part == PartRetire;
 
   typedef logic [7:0] cycles_t;
   typedef logic [$clog2(QueueDepth+1)-1:0] count_t;
@@ -65,6 +60,7 @@ module lul_sequencer_formal
   logic             [Slots-1:0][1:0] slot_gen;
   logic                            road_start_valid;
   logic                            road_start_slot;
+  logic             [Slots-1:0]    verdict_due;
   lul_verdict_t                    verdict;
   lul_retire_t                     retire;
   logic                            retire_ready;
@@ -97,6 +93,7 @@ module lul_sequencer_formal
       .road_start_valid_o(road_start_valid),
       .road_start_slot_o (road_start_slot),
       .verdict_i         (verdict),
+      .verdict_due_o     (verdict_due),
       .retire_o          (retire),
       .retire_ready_i    (retire_ready),
       .slot_busy_o       (slot_busy),
@@ -163,7 +160,9 @@ module lul_sequencer_formal
   // The verdict of a step or head comes five cycles after the last issue
   // cycle of its closing pass, and only while the slot keeps the generation
   // of that issue. Mismatch, parameter error and score are free. A free
-  // lose_i drops a verdict that is due.
+  // lose_i drops a verdict that is due. A free extra_i gives a verdict in a
+  // cycle in which none is due, for a free slot, as a repeated result of a
+  // datapath copy would, and the sequencer must ignore it.
   typedef struct packed {
     logic                  valid;
     logic                  slot;
@@ -177,6 +176,7 @@ module lul_sequencer_formal
   pending_t closing;
   pending_t due;
   logic     verdict_valid;
+  logic     verdict_extra;
 
   always_comb begin
     closing.valid = issue.valid && (issue.tag.head || issue.tag.unit == '1)
@@ -199,10 +199,11 @@ module lul_sequencer_formal
 
   assign due           = pending_q[VerdictDelay-1];
   assign verdict_valid = due.valid && due.gen == slot_gen[due.slot] && !lose_i;
+  assign verdict_extra = extra_i && !(due.valid && due.gen == slot_gen[due.slot]);
 
   always_comb begin
     verdict       = verdict_i;
-    verdict.valid = verdict_valid;
+    verdict.valid = verdict_valid || verdict_extra;
     if (verdict_valid) begin
       verdict.slot = due.slot;
       verdict.head = due.head;
@@ -303,6 +304,10 @@ module lul_sequencer_formal
       p_release_ready : assert (release_entry.valid == (retire.valid && retire_ready));
       p_release_slot : assert (!release_entry.valid || release_of[0] || release_of[1]);
       p_slots_apart : assert (!busy_q[0] || !busy_q[1] || entry_q[0] != entry_q[1]);
+      p_due_slot : assert (verdict_due[0] == (due.valid && due.slot == 1'b0
+                                              && due.gen == slot_gen[0]));
+      p_due_other : assert (verdict_due[1] == (due.valid && due.slot == 1'b1
+                                               && due.gen == slot_gen[1]));
     end
   end
 
@@ -346,6 +351,26 @@ module lul_sequencer_formal
           p_end_bound : assert (!busy_q[s] || 32'(since_q[s]) <= EndBound);
           p_head_retire : assert (!headed_q[s] || !busy_q[s] || 32'(after_q[s]) <= RetireWait);
           p_head_once : assert (!head_commit || !headed_q[s]);
+        end
+      end
+    end
+
+    // With both slots loading and the output port free to stall, a road on
+    // show is taken in the first ready cycle, and a finished road waits for
+    // at most RetireWait ready cycles, while the other slot's retire is taken.
+    if (Part == PartRetire) begin : g_retire
+      logic [1:0] waited_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) waited_q <= '0;
+        else if (!u_dut.slot_retire[s].valid || u_dut.retire_accept[s]) waited_q <= '0;
+        else if (retire_ready && waited_q != '1) waited_q <= waited_q + 1'b1;
+      end
+
+      always_comb begin
+        if (check) begin
+          p_retire_wait : assert (32'(waited_q) <= RetireWait);
+          p_retire_shown : assert (!u_dut.slot_retire[s].valid || retire.valid);
         end
       end
     end

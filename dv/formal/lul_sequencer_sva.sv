@@ -4,6 +4,7 @@
 
 module lul_sequencer_sva
   import lul_pkg::*;
+  import lul_sequencer_bound_pkg::*;
 #(
     parameter lul_cfg_t Cfg         = LulCfgBarrel,
     parameter type      cand_head_t = lul_pkg::lul_cand_head_t,
@@ -34,14 +35,8 @@ module lul_sequencer_sva
   localparam logic [1:0] LastPass = (Cfg.copies > 1) ? 2'd0 : 2'd1;
   localparam logic [1:0] ThirdPass = 2'd2;
 
-  localparam int unsigned ChunkCycles  = Units;
-  localparam int unsigned VerdictDelay = 5;
-  localparam int unsigned RecordDelay  = 2;
-  localparam int unsigned FirstPasses  = LastPass + 1;
-  localparam int unsigned StepBound    = RecordDelay + (FirstPasses + 1) * 2 * ChunkCycles
-                                         + 2 * VerdictDelay;
-  localparam int unsigned RetireWait   = QueueDepth + 1;
-  localparam int unsigned EndBound     = StepBound + RetireWait + 1;
+  localparam int unsigned StepBound = step_bound(Cfg);
+  localparam int unsigned EndBound  = end_bound(Cfg);
 
   // ==========================================================================
   // Closing issues and their verdicts
