@@ -5,5 +5,6 @@ rtl/lul_sequencer_slot.sv
 rtl/lul_sequencer.sv
 rtl/lul_fault_manager.sv
 dv/formal/lul_fault_manager_sva.sv
+dv/formal/lul_sequencer_bound_pkg.sv
 dv/formal/lul_sequencer_sva.sv
 dv/unit/engine/tb_engine.sv

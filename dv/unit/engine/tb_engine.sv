@@ -37,7 +37,8 @@ module tb_engine;
   localparam int FaultHeadDouble = 13;  // both first head results wrong
   localparam int FaultStuck = 14;  // permanent fault of copy 0 that depends on the rotation
   localparam int FaultStuckAll = 15;  // permanent fault that no rotation escapes
-  localparam int FaultKinds = 16;
+  localparam int FaultExtra = 16;  // copy 0 repeats a closing result in its next idle cycle
+  localparam int FaultKinds = 17;
 
   // expected end of a road
   localparam int EndClean = 0;
@@ -62,6 +63,7 @@ module tb_engine;
   int          cycle = 0;
   int          errors       [Builds];
   int unsigned passed       [Builds];
+  int unsigned extras_sent  [Builds];
   bit          finished     [Builds];
 
   always #5 clk = ~clk;
@@ -140,6 +142,7 @@ module tb_engine;
     logic                                     road_start_valid;
     logic                                     road_start_slot;
     lul_verdict_t                             verdict;
+    logic             [ Slots-1:0]            verdict_due;
     lul_retire_t                              retire;
     logic                                     retire_ready;
     logic             [ Slots-1:0]            slot_busy;
@@ -172,6 +175,7 @@ module tb_engine;
         .road_start_valid_o(road_start_valid),
         .road_start_slot_o (road_start_slot),
         .verdict_i         (verdict),
+        .verdict_due_o     (verdict_due),
         .retire_o          (retire),
         .retire_ready_i    (retire_ready),
         .slot_busy_o       (slot_busy),
@@ -189,6 +193,7 @@ module tb_engine;
         .slot_gen_i        (slot_gen),
         .road_start_valid_i(road_start_valid),
         .road_start_slot_i (road_start_slot),
+        .verdict_due_i     (verdict_due),
         .h_committed_o     (h_committed),
         .c_committed_o     (c_committed),
         .h_latest_o        (h_latest),
@@ -276,7 +281,7 @@ module tb_engine;
         if (step_drop[id][i] && i < 2) where = i;
       end
       case (fault_kind[id])
-        FaultNone, FaultThirdOnly: expect_end[id] = EndClean;
+        FaultNone, FaultThirdOnly, FaultExtra: expect_end[id] = EndClean;
         FaultFirst, FaultHead, FaultDrop: begin
           expect_end[id] = EndCorrected;
           expect_pulses[id] = '{1, where == 0, where == 1, 0};
@@ -644,6 +649,7 @@ module tb_engine;
         lul_h_vec_t h;
         cell_mask_t flip;
         logic       drop;
+        logic       extra;
         logic       param_error;
         logic [CellWidth-1:0] c;
       } stage_t;
@@ -657,6 +663,8 @@ module tb_engine;
       int          held_layer;
       stage_t      fetched;
       stage_t      summed;
+      logic        extra_pending;
+      lul_result_t extra_result;
 
       assign result[copy] = result_q;
 
@@ -666,6 +674,7 @@ module tb_engine;
           multiply_q <= '0;
           sum_q      <= '0;
           result_q   <= '0;
+          extra_pending <= 1'b0;
         end else begin
           stage_t                               issued;
           lul_result_t                          out;
@@ -697,6 +706,12 @@ module tb_engine;
             rotation = int'(issue.tag.rotation);
             if (issue.tag.pass == 2) index = 2 + copy;
             else index = (Copies > 1) ? copy : int'(issue.tag.pass);
+            // The unit 7 or head result of the closing pass at the fault layer comes again.
+            issued.extra = copy == 0 && fault_kind[road] == FaultExtra
+                           && issue.tag.pass == 2'(LastPass)
+                           && (issue.tag.head ? fault_unit[road] >= 4
+                                              : (fault_unit[road] < 4 && issue.tag.unit == '1
+                                                 && layer == fault_layer[road]));
             if (issue.tag.head) begin
               issued.flip = cell_mask_t'(head_flip[road][index]);
               if (copy == 0) issued.flip ^= cell_mask_t'(stuck_head[road][rotation]);
@@ -748,6 +763,14 @@ module tb_engine;
               out.h = next[ActWidth+CellWidth-1:CellWidth];
               out.c = next[CellWidth-1:0];
             end
+          end
+          if (out.valid && sum_q.extra) begin
+            extra_pending <= 1'b1;
+            extra_result  <= out;
+          end else if (!out.valid && extra_pending) begin
+            out = extra_result;
+            extras_sent[build]++;
+            extra_pending <= 1'b0;
           end
           result_q <= out;
         end
@@ -854,6 +877,7 @@ module tb_engine;
 
       name = (build == 0) ? "barrel" : "end-cap";
       errors[build] = 0;
+      extras_sent[build] = 0;
       passed[build] = 0;
       finished[build] = 1'b0;
       wait (rst_n);
@@ -969,6 +993,7 @@ module tb_engine;
           FaultHeadDouble,
           FaultStuck,
           FaultStuckAll,
+          FaultExtra,
           FaultParam,
           FaultRecord,
           FaultHeader
@@ -1025,6 +1050,7 @@ module tb_engine;
           ends[EndParam], ends[EndInput]);
       $display("%s: pulses mismatch %0d, first outvoted %0d, second outvoted %0d, double %0d",
                name, pulse_total[0], pulse_total[1], pulse_total[2], pulse_total[3]);
+      $display("%s: %0d closing results repeated in an idle cycle", name, extras_sent[build]);
       $display("%s: %0d checks passed, %0d failed", name, passed[build], errors[build]);
       finished[build] = 1'b1;
     end
