@@ -36,6 +36,10 @@
 `define LUL_GATE_MAC1   `LUL_DUT.g_copy[1].u_mac_clock_gate.enable_q
 `define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
 `define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
+`define LUL_ROOT_FM     `LUL_DUT.u_fault_manager
+`define LUL_ROOT_SEQ    `LUL_DUT.u_sequencer
+`define LUL_FLAGS0      `LUL_DUT.u_fault_manager.g_slot_flags[0].u_flags
+`define LUL_FLAGS1      `LUL_DUT.u_fault_manager.g_slot_flags[1].u_flags
 `define LUL_HEAD_FLAGS  `LUL_LAYER.u_head_flags.copy_q
 `define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_buffers.copy_q
 `define LUL_LANES0      `LUL_MAC0.input_activation_q
@@ -290,6 +294,19 @@ module tb_faults
   // states and the head flags load in most cycles, so that check is switched
   // off in the upset register until two edges have passed.
   int quiet_cycles = 0;
+  int flags_quiet = 0;
+
+  // A lost edge of one copy's flags gate leaves that copy apart until the
+  // next load, so the copies' check is off for the flags meanwhile.
+  always @(negedge vif.clk) begin
+    if (flags_quiet > 0) begin
+      flags_quiet--;
+      if (flags_quiet == 0) begin
+        $asserton(0, `LUL_FLAGS0);
+        $asserton(0, `LUL_FLAGS1);
+      end
+    end
+  end
 
   always @(negedge vif.clk) begin
     if (quiet_cycles > 0) begin
@@ -390,6 +407,52 @@ module tb_faults
         peek(target, 0, index) != peek(target, 2, index);
   endfunction
 
+  // Root gate latches of the fault manager (index 5), the sequencer (6) and
+  // the slots (7 and 8). Copy 0 names the data root, copies 1 to 3 the
+  // roots of TMR copies 0 to 2. The slots have copy roots only.
+  function automatic void flip_root_gate(int index, int copy);
+    case ({4'(index), 2'(copy)})
+      {4'd5, 2'd0}: `LUL_ROOT_FM.u_root_gate.enable_q = !`LUL_ROOT_FM.u_root_gate.enable_q;
+      {4'd5, 2'd1}:
+      `LUL_ROOT_FM.g_copy_root[0].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_FM.g_copy_root[0].u_copy_root_gate.enable_q;
+      {4'd5, 2'd2}:
+      `LUL_ROOT_FM.g_copy_root[1].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_FM.g_copy_root[1].u_copy_root_gate.enable_q;
+      {4'd5, 2'd3}:
+      `LUL_ROOT_FM.g_copy_root[2].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_FM.g_copy_root[2].u_copy_root_gate.enable_q;
+      {4'd6, 2'd0}: `LUL_ROOT_SEQ.u_root_gate.enable_q = !`LUL_ROOT_SEQ.u_root_gate.enable_q;
+      {4'd6, 2'd1}:
+      `LUL_ROOT_SEQ.g_copy_root[0].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_SEQ.g_copy_root[0].u_copy_root_gate.enable_q;
+      {4'd6, 2'd2}:
+      `LUL_ROOT_SEQ.g_copy_root[1].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_SEQ.g_copy_root[1].u_copy_root_gate.enable_q;
+      {4'd6, 2'd3}:
+      `LUL_ROOT_SEQ.g_copy_root[2].u_copy_root_gate.enable_q =
+          !`LUL_ROOT_SEQ.g_copy_root[2].u_copy_root_gate.enable_q;
+      {4'd7, 2'd0}, {4'd7, 2'd1}:
+      `LUL_SLOT0.g_copy_root[0].u_copy_root_gate.enable_q =
+          !`LUL_SLOT0.g_copy_root[0].u_copy_root_gate.enable_q;
+      {4'd7, 2'd2}:
+      `LUL_SLOT0.g_copy_root[1].u_copy_root_gate.enable_q =
+          !`LUL_SLOT0.g_copy_root[1].u_copy_root_gate.enable_q;
+      {4'd7, 2'd3}:
+      `LUL_SLOT0.g_copy_root[2].u_copy_root_gate.enable_q =
+          !`LUL_SLOT0.g_copy_root[2].u_copy_root_gate.enable_q;
+      {4'd8, 2'd0}, {4'd8, 2'd1}:
+      `LUL_SLOT1.g_copy_root[0].u_copy_root_gate.enable_q =
+          !`LUL_SLOT1.g_copy_root[0].u_copy_root_gate.enable_q;
+      {4'd8, 2'd2}:
+      `LUL_SLOT1.g_copy_root[1].u_copy_root_gate.enable_q =
+          !`LUL_SLOT1.g_copy_root[1].u_copy_root_gate.enable_q;
+      default:
+      `LUL_SLOT1.g_copy_root[2].u_copy_root_gate.enable_q =
+          !`LUL_SLOT1.g_copy_root[2].u_copy_root_gate.enable_q;
+    endcase
+  endfunction
+
   // A gate latch is upset while the clock is high and the latch holds, so
   // an enable that goes high gives the gated clock an extra rising edge
   always @(posedge vif.clk) begin
@@ -402,6 +465,7 @@ module tb_faults
         0: `LUL_GATE_ROAD = !`LUL_GATE_ROAD;
         1: `LUL_GATE_BANK0 = !`LUL_GATE_BANK0;
         2: `LUL_GATE_BANK1 = !`LUL_GATE_BANK1;
+        5, 6, 7, 8: flip_root_gate(vif.fault_index[ch], vif.fault_copy[ch]);
 `ifdef LUL_ENDCAP
         3: `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
         default: `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
@@ -637,10 +701,11 @@ module tb_faults
       end
   endfunction
 
+  // The flags are a TMR register, and the gate of copy 0 loses the edge.
   function automatic bit gate_wanted(int kind, int slot, int buffer);
     if (kind == GateFlags)
-      return slot == 0 ? `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_i :
-          `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_i;
+      return slot == 0 ? `LUL_FLAGS0.g_copy[0].u_clock_gate.enable_i :
+          `LUL_FLAGS1.g_copy[0].u_clock_gate.enable_i;
     case ({slot[0], buffer[1:0]})
       3'b000: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[0].u_clock_gate_buffer.enable_i;
       3'b001: return `LUL_DUT.u_fault_manager.g_buffer_slot[0].g_buffer[1].u_clock_gate_buffer.enable_i;
@@ -659,10 +724,17 @@ module tb_faults
   // generate indices must be constants, so every gate is named
   task automatic hold_gate(int kind, int slot, int buffer, bit hold);
     if (kind == GateFlags) begin
-      if (hold && slot == 0) force `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_q = 1'b0;
-      if (hold && slot == 1) force `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_q = 1'b0;
-      if (!hold && slot == 0) release `LUL_DUT.u_fault_manager.g_slot_flags[0].u_clock_gate_flags.enable_q;
-      if (!hold && slot == 1) release `LUL_DUT.u_fault_manager.g_slot_flags[1].u_clock_gate_flags.enable_q;
+      if (hold && slot == 0) begin
+        $assertoff(0, `LUL_FLAGS0);
+        force `LUL_FLAGS0.g_copy[0].u_clock_gate.enable_q = 1'b0;
+      end
+      if (hold && slot == 1) begin
+        $assertoff(0, `LUL_FLAGS1);
+        force `LUL_FLAGS1.g_copy[0].u_clock_gate.enable_q = 1'b0;
+      end
+      if (!hold && slot == 0) release `LUL_FLAGS0.g_copy[0].u_clock_gate.enable_q;
+      if (!hold && slot == 1) release `LUL_FLAGS1.g_copy[0].u_clock_gate.enable_q;
+      if (hold) flags_quiet = 3;
       return;
     end
     case ({hold, slot[0], buffer[1:0]})
