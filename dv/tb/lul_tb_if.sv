@@ -59,5 +59,7 @@ interface lul_tb_if (
   lul_road_t                         road_entry;
   longint                            road_entry_change;
   int                                gate_edges;
+  longint                            head_write   [2];
+  logic          [               17:0] slot_road    [2];
 
 endinterface

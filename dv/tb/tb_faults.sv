@@ -596,6 +596,12 @@ module tb_faults
   localparam int GateFlags  = lul_tb_review_tests_pkg::FtFlagsGate;
   localparam int LateHidden = lul_tb_review_tests_pkg::FtLateHidden;
   localparam int GateWatch  = lul_tb_review_tests_pkg::FmGateWatch;
+  localparam int FlagsSlot  = lul_tb_upset_tests_pkg::FtFlagsGateSlot;
+
+  // the flag gate of a named slot is served as the flag gate of any slot
+  function automatic int gate_kind(int target);
+    return target == FlagsSlot ? GateFlags : target;
+  endfunction
 
   bit      gate_armed   [4];
   int      gate_slot    [4];
@@ -736,7 +742,8 @@ module tb_faults
 
   always @(negedge vif.clk) begin
     for (int ch = 0; ch < 4; ch++) begin
-      automatic int kind = vif.fault_target[ch];
+      automatic int kind = gate_kind(vif.fault_target[ch]);
+      automatic int only = (vif.fault_target[ch] == FlagsSlot) ? vif.fault_copy[ch] : -1;
       automatic int buffer = vif.fault_index[ch];
       if (vif.fault_request[ch] !== 1'b1 || vif.fault_mode[ch] != GateWatch ||
           !(kind inside {GateResult, GateFlags, LateHidden})) begin
@@ -762,7 +769,7 @@ module tb_faults
       if (gate_slot[ch] < 0) begin
         for (int s = 0; s < 2; s++) begin
           automatic vector_t now = result_unit(s, buffer, vif.fault_unit[ch]);
-          if (gate_slot[ch] < 0 && now !== gate_last[ch][s]) begin
+          if (gate_slot[ch] < 0 && now !== gate_last[ch][s] && (only < 0 || s == only)) begin
             gate_slot[ch] = s;
             gate_wait[ch] = vif.fault_delay[ch];
           end
@@ -790,8 +797,185 @@ module tb_faults
     #1;
     for (int ch = 0; ch < 4; ch++) begin
       if (!gate_held[ch]) continue;
-      hold_gate(vif.fault_target[ch], gate_slot[ch], vif.fault_index[ch], 1'b0);
+      hold_gate(gate_kind(vif.fault_target[ch]), gate_slot[ch], vif.fault_index[ch], 1'b0);
       gate_held[ch] = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pool headers, event buffers and stage valid flops of the upset tests
+  // --------------------------------------------------------------------------
+
+  localparam int MatchLater   = lul_tb_upset_tests_pkg::FmMatchLater;
+  localparam int MatchWaiting = lul_tb_upset_tests_pkg::FmMatchWaiting;
+  localparam int StageIdle    = lul_tb_upset_tests_pkg::FmStageIdle;
+  localparam int StageValid   = lul_tb_upset_tests_pkg::FtStageValid;
+
+  // {road, crossing} of a slot's road header, TMR copy 0
+  function automatic logic [17:0] slot_road(int slot);
+    vector_t road = peek(FtSlotRoad, 0, slot);
+    return road[17:0];
+  endfunction
+
+  // a pool entry that is busy and loaded in neither slot
+  function automatic bit waiting(int entry, longint value);
+    vector_t busy = vector_t'(`LUL_BUSY[0]);
+    if (busy[entry] !== 1'b1) return 1'b0;
+    for (int s = 0; s < 2; s++) if (slot_road(s) == value[17:0]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic stage_valid(int copy, int stage);
+`ifdef LUL_ENDCAP
+    case (stage)
+      0: return `LUL_MAC0.mul_valid_q;
+      1: return `LUL_MAC0.sum_valid_q;
+      default: return `LUL_MAC0.out_valid_q;
+    endcase
+`else
+    case ({copy[0], stage[1:0]})
+      3'b000: return `LUL_MAC0.mul_valid_q;
+      3'b001: return `LUL_MAC0.sum_valid_q;
+      3'b010: return `LUL_MAC0.out_valid_q;
+      3'b100: return `LUL_MAC1.mul_valid_q;
+      3'b101: return `LUL_MAC1.sum_valid_q;
+      default: return `LUL_MAC1.out_valid_q;
+    endcase
+`endif
+  endfunction
+
+  function automatic void set_stage_valid(int copy, int stage);
+`ifdef LUL_ENDCAP
+    case (stage)
+      0: `LUL_MAC0.mul_valid_q = 1'b1;
+      1: `LUL_MAC0.sum_valid_q = 1'b1;
+      default: `LUL_MAC0.out_valid_q = 1'b1;
+    endcase
+`else
+    case ({copy[0], stage[1:0]})
+      3'b000: `LUL_MAC0.mul_valid_q = 1'b1;
+      3'b001: `LUL_MAC0.sum_valid_q = 1'b1;
+      3'b010: `LUL_MAC0.out_valid_q = 1'b1;
+      3'b100: `LUL_MAC1.mul_valid_q = 1'b1;
+      3'b101: `LUL_MAC1.sum_valid_q = 1'b1;
+      default: `LUL_MAC1.out_valid_q = 1'b1;
+    endcase
+`endif
+  endfunction
+
+  // multiply stage of a copy holds a bundle of the tag asked for
+  function automatic bit tag_seen(int ch);
+    bit       valid;
+    lul_tag_t tag;
+`ifdef LUL_ENDCAP
+    valid = `LUL_MAC0.mul_valid_q;
+    tag   = `LUL_MAC0.mul_tag_q;
+`else
+    valid = vif.fault_copy[ch] == 0 ? `LUL_MAC0.mul_valid_q : `LUL_MAC1.mul_valid_q;
+    tag   = vif.fault_copy[ch] == 0 ? `LUL_MAC0.mul_tag_q : `LUL_MAC1.mul_tag_q;
+`endif
+    if (valid !== 1'b1) return 1'b0;
+    if (vif.fault_pass[ch] >= 0 && int'(tag.pass) != vif.fault_pass[ch]) return 1'b0;
+    if (vif.fault_head[ch] >= 0 && int'(tag.head) != vif.fault_head[ch]) return 1'b0;
+    if (vif.fault_unit[ch] >= 0 && int'(tag.unit) != vif.fault_unit[ch]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // FmMatchLater counts fault_delay falling edges from the first one that
+  // finds the entry and flips it if it still holds the value. FmMatchWaiting
+  // flips a pool header while its candidate waits. FtStageValid waits for
+  // the tag in the multiply stage, then for the stage fault_index to pass
+  // that bundle and go idle, then for fault_delay more falling edges, and
+  // sets the stage's valid flop in the next idle cycle.
+  bit upset_armed[4];
+  int upset_entry[4];
+  int upset_wait [4];
+  int upset_state[4];
+
+  always @(negedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) begin
+      automatic int mode = vif.fault_mode[ch];
+      automatic int entry;
+      if (vif.fault_request[ch] !== 1'b1 || !(mode inside {MatchLater, MatchWaiting, StageIdle})) begin
+        upset_armed[ch] = 1'b0;
+        continue;
+      end
+      if (!upset_armed[ch]) begin
+        upset_armed[ch] = 1'b1;
+        upset_entry[ch] = -1;
+        upset_wait[ch]  = vif.fault_delay[ch];
+        upset_state[ch] = 0;
+      end
+      if (upset_state[ch] < 0) continue;
+
+      case (mode)
+        MatchLater: begin
+          entry = find(ch);
+          if (upset_entry[ch] < 0) begin
+            if (entry < 0) continue;
+            upset_entry[ch] = entry;
+          end
+          if (upset_wait[ch] > 0) begin
+            upset_wait[ch]--;
+            continue;
+          end
+          if (entry == upset_entry[ch]) flip(ch, entry);
+          else
+            $display("NOTE    [hook cycle %0d] entry of target %0d gone before the upset", cycle,
+                     vif.fault_target[ch]);
+          upset_state[ch] = -1;
+        end
+        MatchWaiting: begin
+          entry = header_entry(vif.fault_value[ch]);
+          if (entry < 0 || !waiting(entry, vif.fault_value[ch])) continue;
+          flip(ch, entry);
+          upset_state[ch] = -1;
+        end
+        default: begin
+          automatic int copy = vif.fault_copy[ch];
+          automatic int stage = vif.fault_index[ch];
+          automatic logic valid = stage_valid(copy, stage);
+          if (upset_state[ch] == 0) begin
+            if (!tag_seen(ch)) continue;
+            upset_state[ch] = (stage == 0) ? 2 : 1;
+            continue;
+          end
+          if (upset_state[ch] == 1) begin
+            if (valid === 1'b1) upset_state[ch] = 2;
+            continue;
+          end
+          if (upset_state[ch] == 2) begin
+            if (valid !== 1'b0) continue;
+            upset_state[ch] = 3;
+          end
+          if (upset_wait[ch] > 0) begin
+            upset_wait[ch]--;
+            continue;
+          end
+          if (valid !== 1'b0) continue;
+          set_stage_valid(copy, stage);
+          $display("NOTE    [hook cycle %0d] valid of stage %0d of copy %0d set in an idle cycle",
+                   cycle, stage, copy);
+          vif.fault_count[ch]++;
+          upset_state[ch] = -1;
+        end
+      endcase
+    end
+  end
+
+  // last write of a first-pass head result and the road of each slot
+  vector_t head_seen[2][2];
+
+  always @(posedge vif.clk) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        automatic vector_t head = peek(FtHeadResult, s, b);
+        if (head !== head_seen[s][b]) begin
+          head_seen[s][b] = head;
+          vif.head_write[s] <= cycle;
+        end
+      end
+      vif.slot_road[s] <= slot_road(s);
     end
   end
 
