@@ -105,7 +105,26 @@ Test                             Checks
 ``lapped_crossings``             crossings closed without an event
 ``gate_latch_upset``             clock-gate latches flipped while the clock is high
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
+``upset_header_event``           single-bit upsets of a waiting pool header and of an event buffer
+                                 corrected in place, double-bit upsets aborted or discarded
+``fifo_head_written_back``       two single-bit upsets of one waiting FIFO head, both corrected
+``valid_flop_idle``              a MAC stage valid set in an idle cycle, road not aborted
+``gate_edge_lost``               a lost edge of each slot flag gate and of the late h7 load, voted
+``retire_after_input_error``     a finished road retires within its bound beside failing reloads
 ===============================  ======================================================================
+
+In ``retire_after_input_error`` the port is stalled until both slots hold a
+finished road, and every candidate still waiting in the pool then takes a
+double-bit header upset. Once the port is ready again, the word of the slot
+that retires second must be taken within B = (output_depth + 1) +
+(queue_depth - 1) + 2 = 22 cycles. The bound follows from sections 1, 5 and 11
+of the interface specification. At most output_depth words are queued and one
+is on show when the port becomes ready, every other word that can leave first
+belongs to a candidate of the pool (at most queue_depth - 1 besides the road
+measured, with no new event), and a ready port takes one word per cycle. Two
+cycles are allowed for the retire and the queue's output register. The test
+also reports the cycles from the last write of the slot's head result to the
+word.
 
 The tests written for code that no other test reaches (section 3.3) are listed
 in the following table.
