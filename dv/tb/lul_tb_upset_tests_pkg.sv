@@ -123,12 +123,15 @@ package lul_tb_upset_tests_pkg;
   // header takes a single-bit upset while it waits, which is corrected
   // where it is read, so every word is the fault-free word and nothing is
   // counted. A double-bit upset aborts road 12 alone with input_error and
-  // counts INPUT_ERROR. An event buffer takes a single-bit upset of the
-  // FaultLayer hit during the scan or the write-out, which is corrected
-  // where it is read. Straw bits move the hit off the track and tot bits
-  // change the score, so an uncorrected bit shows in the words. A
-  // double-bit upset of that hit at the start of the scan discards the
-  // event, counts EVENT_PARITY and sets the loss flag in the next word.
+  // counts INPUT_ERROR. The double-bit upsets hit mask bits only, so that
+  // the crossing, road and hit count of the aborted word stay defined.
+  //
+  // An event buffer takes a single-bit upset of the FaultLayer hit during
+  // the scan or the write-out, which is corrected where it is read. Straw
+  // bits move the hit off the track and tot bits change the score, so an
+  // uncorrected bit shows in the words. A double-bit upset of that hit at
+  // the start of the scan discards the event, counts EVENT_PARITY and sets
+  // the loss flag in the next word.
   class test_upset_header_event extends lul_upset_test;
     localparam int Waiting  = 12;
     localparam int Track    = 4;
@@ -219,8 +222,8 @@ package lul_tb_upset_tests_pkg;
       header_case("header hit-count bit", HeaderCount + 2);
       header_case("header crossing bit", 4);
       header_case("header road bit", HeaderRoad + 1);
-      header_case("header mask and hit-count bits", HeaderMask + 9, HeaderCount + 2);
-      header_case("header crossing and mask bits", 4, HeaderMask + 20);
+      header_case("header mask bits 9 and 20", HeaderMask + 9, HeaderMask + 20);
+      header_case("header mask bits 3 and 30", HeaderMask + 3, HeaderMask + 30);
 
       // event buffer, scan from delay 0, write-out of four candidates later
       event_case("event straw bit at the scan", 0, StrawBit);
@@ -264,6 +267,7 @@ package lul_tb_upset_tests_pkg;
       longint             at;
       longint             close;
       longint             first_cycle;
+      longint             gap;
       int                 first = env.sb.words.size();
       int unsigned        prior;
       int unsigned        after;
@@ -283,6 +287,7 @@ package lul_tb_upset_tests_pkg;
       env.wait_until(close - 4);
       arm(0, FtFifoHead, FmNow, 0, 0, bit_b);
       wait_applied(0, 4, {label, ", second upset"});
+      gap = env.cycle - first_cycle;
       lul_log::check(env.cycle < close, $sformatf(
                      "%s: second upset at cycle %0d, the crossing closes at %0d", label,
                      env.cycle, close));
@@ -296,7 +301,7 @@ package lul_tb_upset_tests_pkg;
       lul_log::check(after - prior == 2, $sformatf(
                      "%s: FIFO_CORRECTED +%0d, expected +2", label, after - prior));
       lul_log::note($sformatf("%s, %0d cycles apart: FIFO_CORRECTED +%0d, %s", label,
-                              env.cycle - first_cycle, after - prior, word_text(last_word())));
+                              gap, after - prior, word_text(last_word())));
     endtask
 
     task automatic body();
@@ -315,28 +320,48 @@ package lul_tb_upset_tests_pkg;
   // ==========================================================================
 
   // The multiply, accumulate or sum valid flop of one datapath copy is set
-  // in an idle cycle of that copy while a lone road runs: in the first idle
-  // cycle after unit 7 of a step, in the second idle cycle between two steps,
-  // and in the first idle cycle after a head. The stale bundle goes down the
-  // pipeline again. The road must end with the model's score, decision and
-  // flags and must not be aborted. The corrected flag may be set.
+  // in an idle cycle of that copy while a road runs: in the first idle
+  // cycle after unit 7 of a step and in the second idle cycle between two
+  // steps of a lone road, and in the first idle cycle after the head of a
+  // road of 8 layers while a road of 32 layers runs in the other slot and a
+  // candidate waits to be loaded into the slot that retires. The stale
+  // bundle goes down the pipeline again. Every road must end with the
+  // model's score, decision and flags and must not be aborted. The
+  // corrected flag may be set.
   class test_valid_flop_idle extends lul_upset_test;
+    localparam int Twin = 10;
+
     function new(lul_env env);
       super.new(env);
     endfunction
 
-    task automatic valid_case(string label, int copy, int stage, bit head, int delay);
+    task automatic step_case(string label, int copy, int stage, int delay);
       longint at;
       int     first = env.sb.words.size();
       send_road(road_a, 32, 3, 0, at);
       env.wait_until(at + 80);
-      arm_hook(0, FtStageValid, FmStageIdle, copy, stage, 0, -1, 0, -1, int'(head),
-               head ? -1 : 7, delay);
+      arm_hook(0, FtStageValid, FmStageIdle, copy, stage, 0, -1, 0, -1, 0, 7, delay);
       env.drain(3000);
       disarm(0);
       lul_log::check(applied(0) == 1, $sformatf("%s: %0d upsets applied", label, applied(0)));
       check_not_aborted(label, first, 1);
       lul_log::note($sformatf("%s: %s", label, word_text(last_word())));
+    endtask
+
+    // road_b runs, then road_a and its twin come in one event of 8 layers
+    task automatic head_case(string label, int copy, int stage);
+      longint at;
+      longint other;
+      int     first = env.sb.words.size();
+      arm_hook(0, FtStageValid, FmStageIdle, copy, stage, 0, -1, 0, -1, 1, -1, 0);
+      send_road(road_b, 32, 3, 0, other);
+      send_road(road_a, 8, 6, 0, at);
+      env.drain(3000);
+      disarm(0);
+      lul_log::check(applied(0) == 1, $sformatf("%s: %0d upsets applied", label, applied(0)));
+      check_not_aborted(label, first, 3);
+      for (int i = first; i < env.sb.words.size(); i++)
+        lul_log::note($sformatf("%s: %s", label, word_text(env.sb.words[i])));
     endtask
 
     task automatic body();
@@ -349,10 +374,15 @@ package lul_tb_upset_tests_pkg;
       for (int copy = 0; copy < env.copies; copy++)
         for (int stage = 0; stage < 3; stage++) begin
           string name = $sformatf("%s valid of copy %0d", stages[stage], copy);
-          valid_case({name, ", after unit 7"}, copy, stage, 1'b0, 0);
-          valid_case({name, ", between steps"}, copy, stage, 1'b0, 1);
-          valid_case({name, ", after the head"}, copy, stage, 1'b1, 0);
+          step_case({name, ", after unit 7"}, copy, stage, 0);
+          step_case({name, ", between steps"}, copy, stage, 1);
         end
+
+      env.write_road(Twin, 60, 20, 2, 1'b1);
+      for (int copy = 0; copy < env.copies; copy++)
+        for (int stage = 0; stage < 3; stage++)
+          head_case($sformatf("%s valid of copy %0d, after a head", stages[stage], copy), copy,
+                    stage);
       env.allow_faults(1'b0, 1'b0, 1'b0);
       one_road(road_b);
       finish_checks();
@@ -477,7 +507,7 @@ package lul_tb_upset_tests_pkg;
 
       // every waiting header fails its check
       for (int r = FirstRoad + count - 1; r >= FirstRoad; r--) begin
-        arm_hook(0, FtHeader, FmMatchWaiting, 0, 0, HeaderMask + 3, HeaderCount + 1,
+        arm_hook(0, FtHeader, FmMatchWaiting, 0, 0, HeaderMask + 3, HeaderMask + 7,
                  (longint'(r) << HeaderRoad) | crossing);
         env.wait_cycles(3);
         if (applied(0) > 0) begin
