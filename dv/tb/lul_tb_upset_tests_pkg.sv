@@ -394,33 +394,31 @@ package lul_tb_upset_tests_pkg;
   // ==========================================================================
 
   // One edge of a single-flop gate enable is lost during a road: the flag
-  // gate of either slot of the fault manager at a first result, in the four
-  // cycles after unit 7 of the second result and in a third pass, and the
-  // late h7 load of the MAC array of each copy at its first, sixth, twelfth
-  // and twenty-first load. Slot 1 is reached by a road of road_b that holds
-  // slot 0. Every road must end with its word, voted or masked, never aborted.
+  // gate of either slot of the fault manager at a first result and in the
+  // four cycles after unit 7 of the second result, and the late h7 load of
+  // the MAC array of each copy at its first, sixth, twelfth and
+  // twenty-first load. Slot 1 is reached by a road of road_b that holds
+  // slot 0. Every road must end with its word, voted or masked, never
+  // aborted. A lost flag edge in a third pass needs a second upset to start
+  // that pass and is left to single_flop_gates.
   class test_gate_edge_lost extends lul_upset_test;
     function new(lul_env env);
       super.new(env);
     endfunction
 
     task automatic edge_case(string label, int target, int copy, int index, int unit, int delay,
-                             int mode, bit third, bit companion);
+                             int mode, bit companion);
       longint at;
       longint other;
       int     first = env.sb.words.size();
 
-      if (third) arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, 3);
       arm_hook(1, target, FmGateWatch, copy, index, mode, -1, 0, -1, -1, unit, delay);
       if (companion) send_road(road_b, 32, 3, 0, other);
       send_road(road_a, 32, companion ? 5 : 3, 0, at);
       env.drain(3000);
-      if (third) disarm(0);
       disarm(1);
 
-      lul_log::check(applied(1) == 1 && (!third || applied(0) == 1), $sformatf(
-                     "%s: upsets applied: gate %0d, first pass %0d", label, applied(1),
-                     third ? applied(0) : -1));
+      lul_log::check(applied(1) == 1, $sformatf("%s: %0d lost edges", label, applied(1)));
       check_not_aborted(label, first, companion ? 2 : 1);
       for (int i = first; i < env.sb.words.size(); i++)
         if (env.sb.words[i].road == RoadWidth'(road_a))
@@ -437,19 +435,18 @@ package lul_tb_upset_tests_pkg;
       // flag gate of each slot
       for (int slot = 0; slot < 2; slot++) begin
         string name = $sformatf("flags of slot %0d", slot);
-        edge_case({name, ", first result"}, FtFlagsGateSlot, slot, 0, 1, 0, 0, 1'b0, slot == 1);
+        edge_case({name, ", first result"}, FtFlagsGateSlot, slot, 0, 1, 0, 0, slot == 1);
         for (int delay = 0; delay < 4; delay++)
           edge_case($sformatf("%s, %0d cycles after unit 7 of the second result", name, delay),
-                    FtFlagsGateSlot, slot, 1, 7, delay, 0, 1'b0, slot == 1);
+                    FtFlagsGateSlot, slot, 1, 7, delay, 0, slot == 1);
       end
-      edge_case("flags of slot 0, third pass", FtFlagsGateSlot, 0, 2, 0, 0, 0, 1'b1, 1'b0);
 
       // late h7 load of each copy
       for (int copy = 0; copy < env.copies; copy++) begin
         int loads[4] = '{0, 5, 11, 20};
         foreach (loads[k])
           edge_case($sformatf("late h7 of copy %0d, load %0d dropped", copy, loads[k] + 1),
-                    FtLateHidden, copy, 0, 0, loads[k], 0, 1'b0, 1'b0);
+                    FtLateHidden, copy, 0, 0, loads[k], 0, 1'b0);
       end
 
       env.allow_faults(1'b0, 1'b0, 1'b0);
