@@ -6,6 +6,7 @@ dv/tb/lul_tb_tests_pkg.sv
 dv/tb/lul_tb_fault_tests_pkg.sv
 dv/tb/lul_tb_control_tests_pkg.sv
 dv/tb/lul_tb_review_tests_pkg.sv
+dv/tb/lul_tb_power_tests_pkg.sv
 dv/tb/lul_regs_dpi.c
 dv/tb/lul_tb_campaign_pkg.sv
 dv/tb/lul_tb_cover_tests_pkg.sv
