@@ -795,4 +795,167 @@ module tb_faults
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Root gates of the units
+  // --------------------------------------------------------------------------
+
+  // Each unit builds a data root (u_root_gate) and, where it holds TMR
+  // registers, a root per copy (g_copy_root[k].u_copy_root_gate). These names
+  // exist only in RTL with root gates, which the testbench cannot test for,
+  // so their cases are compiled with +define+LUL_ROOT_GATES. Without it a
+  // request is refused with a message and never counts as applied.
+  //
+  // A lost edge holds the latch closed from a falling edge whose gate wants
+  // the next edge to just after that edge. An extra edge opens the latch just
+  // after a rising edge that the gate did not pass.
+
+  localparam int RootGate  = lul_tb_power_tests_pkg::FtRootGate;
+  localparam int RootWatch = lul_tb_power_tests_pkg::FmRootWatch;
+  localparam int RootLost  = lul_tb_power_tests_pkg::RootLostEdge;
+
+  typedef enum int {
+    RootRead,
+    RootWanted,
+    RootFlip,
+    RootHold,
+    RootRelease
+  } root_op_e;
+
+`define LUL_ROOT_OPS(GATE) \
+  case (op) \
+    RootRead:   value = GATE.enable_q; \
+    RootWanted: value = GATE.enable_i; \
+    RootFlip:   GATE.enable_q = !GATE.enable_q; \
+    RootHold:   force GATE.enable_q = 1'b0; \
+    default:    release GATE.enable_q; \
+  endcase
+
+  // unit as in lul_tb_power_tests_pkg::lul_root_unit_e, root -1 for the data root
+  task automatic root_gate(int unit, int root, root_op_e op, output logic value, output bit found);
+    value = 1'bx;
+    found = 1'b1;
+`ifdef LUL_ROOT_GATES
+    case ({unit[7:0], root[7:0]})
+      16'h00FF: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.u_root_gate)
+      16'h0000: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.g_copy_root[0].u_copy_root_gate)
+      16'h0001: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.g_copy_root[1].u_copy_root_gate)
+      16'h0002: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.g_copy_root[2].u_copy_root_gate)
+      16'h01FF: `LUL_ROOT_OPS(`LUL_DUT.u_road_builder.u_root_gate)
+      16'h0100: `LUL_ROOT_OPS(`LUL_DUT.u_road_builder.g_copy_root[0].u_copy_root_gate)
+      16'h0101: `LUL_ROOT_OPS(`LUL_DUT.u_road_builder.g_copy_root[1].u_copy_root_gate)
+      16'h0102: `LUL_ROOT_OPS(`LUL_DUT.u_road_builder.g_copy_root[2].u_copy_root_gate)
+      16'h02FF: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.u_root_gate)
+      16'h0200: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.g_copy_root[0].u_copy_root_gate)
+      16'h0201: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.g_copy_root[1].u_copy_root_gate)
+      16'h0202: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.g_copy_root[2].u_copy_root_gate)
+      16'h03FF: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.u_root_gate)
+      16'h0300: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[0].u_copy_root_gate)
+      16'h0301: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[1].u_copy_root_gate)
+      16'h0302: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[2].u_copy_root_gate)
+      16'h04FF: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.u_root_gate)
+      16'h0400: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[0].u_copy_root_gate)
+      16'h0401: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[1].u_copy_root_gate)
+      16'h0402: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[2].u_copy_root_gate)
+      16'h05FF: `LUL_ROOT_OPS(`LUL_MAC0.u_root_gate)
+      16'h06FF: `LUL_ROOT_OPS(`LUL_ACT0.u_root_gate)
+`ifndef LUL_ENDCAP
+      16'h07FF: `LUL_ROOT_OPS(`LUL_MAC1.u_root_gate)
+      16'h08FF: `LUL_ROOT_OPS(`LUL_ACT1.u_root_gate)
+`endif
+      16'h09FF: `LUL_ROOT_OPS(`LUL_DUT.u_param_store.u_root_gate)
+      16'h0900: `LUL_ROOT_OPS(`LUL_DUT.u_param_store.g_copy_root[0].u_copy_root_gate)
+      16'h0901: `LUL_ROOT_OPS(`LUL_DUT.u_param_store.g_copy_root[1].u_copy_root_gate)
+      16'h0902: `LUL_ROOT_OPS(`LUL_DUT.u_param_store.g_copy_root[2].u_copy_root_gate)
+      16'h0AFF: `LUL_ROOT_OPS(`LUL_DUT.u_regfile.u_root_gate)
+      16'h0A00: `LUL_ROOT_OPS(`LUL_DUT.u_regfile.g_copy_root[0].u_copy_root_gate)
+      16'h0A01: `LUL_ROOT_OPS(`LUL_DUT.u_regfile.g_copy_root[1].u_copy_root_gate)
+      16'h0A02: `LUL_ROOT_OPS(`LUL_DUT.u_regfile.g_copy_root[2].u_copy_root_gate)
+      16'h0BFF: `LUL_ROOT_OPS(`LUL_DUT.u_output.u_root_gate)
+      16'h0B00: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[0].u_copy_root_gate)
+      16'h0B01: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[1].u_copy_root_gate)
+      16'h0B02: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[2].u_copy_root_gate)
+      default: found = 1'b0;
+    endcase
+`else
+    found = 1'b0;
+`endif
+  endtask
+
+`undef LUL_ROOT_OPS
+
+  bit root_armed[4];
+  bit root_done [4];
+  bit root_held [4];
+
+  function automatic bit root_request(int ch);
+    return vif.fault_request[ch] === 1'b1 && vif.fault_target[ch] == RootGate &&
+        vif.fault_mode[ch] == RootWatch;
+  endfunction
+
+  task automatic root_missing(int ch);
+    $display("ERROR   [hook cycle %0d] no root gate of unit %0d root %0d in this design%s", cycle,
+             vif.fault_index[ch], vif.fault_copy[ch],
+`ifdef LUL_ROOT_GATES
+             "");
+`else
+             ", LUL_ROOT_GATES is not defined");
+`endif
+    root_done[ch] = 1'b1;
+  endtask
+
+  // lost edges, and arming
+  always @(negedge vif.clk) begin
+    for (int ch = 0; ch < 4; ch++) begin
+      automatic logic value;
+      automatic bit   found;
+      if (!root_request(ch)) begin
+        root_armed[ch] = 1'b0;
+        continue;
+      end
+      if (!root_armed[ch]) begin
+        root_armed[ch] = 1'b1;
+        root_done[ch]  = 1'b0;
+      end
+      if (root_done[ch] || vif.fault_bit[ch] != RootLost) continue;
+      root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootWanted, value, found);
+      if (!found) begin
+        root_missing(ch);
+        continue;
+      end
+      if (value !== 1'b1) continue;
+      root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootHold, value, found);
+      root_held[ch] = 1'b1;
+      root_done[ch] = 1'b1;
+      $display("NOTE    [hook cycle %0d] root gate of unit %0d root %0d held closed for one edge",
+               cycle, vif.fault_index[ch], vif.fault_copy[ch]);
+      vif.fault_count[ch]++;
+    end
+  end
+
+  // end of a lost edge, and extra edges
+  always @(posedge vif.clk) begin
+    #1;
+    for (int ch = 0; ch < 4; ch++) begin
+      automatic logic value;
+      automatic bit   found;
+      if (root_held[ch]) begin
+        root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootRelease, value, found);
+        root_held[ch] = 1'b0;
+      end
+      if (!root_request(ch) || !root_armed[ch] || root_done[ch] || vif.fault_bit[ch] == RootLost)
+        continue;
+      root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootRead, value, found);
+      if (!found) begin
+        root_missing(ch);
+        continue;
+      end
+      if (value !== 1'b0) continue;
+      root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootFlip, value, found);
+      root_done[ch] = 1'b1;
+      $display("NOTE    [hook cycle %0d] root gate of unit %0d root %0d opened for an extra edge",
+               cycle, vif.fault_index[ch], vif.fault_copy[ch]);
+      vif.fault_count[ch]++;
+    end
+  end
+
 endmodule
