@@ -41,6 +41,24 @@ def weight_sets(rng):
     rows[:, 16:48] = 0
     rows[:, 48:52] = rng.integers(-4, 4, (8, 4)) * 8
     sets.append((coarse & 0xFF).astype(np.uint8))
+
+    # -128 in every weight, biases near the top so that some gates stay linear
+    minimum = np.full(lul_fixed.IMAGE_BYTES, -128, dtype=np.int64)
+    rows = minimum[:448].reshape(8, 56)
+    rows[:, 48:52] = 127 - (3 * np.arange(8)[:, None] + np.arange(4)[None, :])
+    rows[2, 49] = rows[5, 48] = rows[7, 51] = -128
+    minimum[456] = 0
+    sets.append((minimum & 0xFF).astype(np.uint8))
+
+    # -128 on a rotating sixth of the lanes (4k + q) of each row, moderate values beside
+    rotating = rng.integers(-30, 31, lul_fixed.IMAGE_BYTES)
+    rows = rotating[:448].reshape(8, 56)
+    for unit in range(8):
+        lanes = np.arange(unit, 48, 8)
+        rows[unit, 4 * (lanes // 4) + lanes % 4] = -128
+    rotating[448:456:3] = -128
+    rows[4, 50] = -128
+    sets.append((rotating & 0xFF).astype(np.uint8))
     return sets
 
 
