@@ -56,6 +56,21 @@ Test                             Checks
 ``reset_sync_upset``             upsets of the reset synchronizer
 ===============================  ======================================================================
 
+The tests of the clock hierarchy, the idle state and the ingest entry stage
+are listed in the following table.
+
+===============================  ======================================================================
+Test                             Checks
+===============================  ======================================================================
+``idle_first_hit``               32 hits in one cycle after idle, after reset and at a bunch reset
+``entry_timing``                 hits judged in their own cycle at crossings, bunch resets and ORBIT
+``idle_i2c``                     a register written and read back after idle at 100 and 400 kHz
+``idle_scrub``                   a parameter upset in idle written back within one scrub sweep
+``idle_refresh``                 a TMR copy upset in idle restored, refresh interval at SCRUB = 16
+``root_gate_upset``              extra and lost edges of every root gate under traffic
+``weight_min``                   weights of -128 on every lane in both banks against the model
+===============================  ======================================================================
+
 The slow-control tests are listed in the following table.
 
 ===============================  ======================================================================
@@ -139,8 +154,10 @@ Test           Units
 ----------------
 
 The testbench's reference model is compared with the Python model (``make
-model``). The accuracy run scores 20,000 generated roads on the barrel build and
-compares them with the float model (``make accuracy``). The upset campaign draws
+model``) on 4,000 roads under each of eight parameter sets, two of which hold
+-128 in every weight or on a sixth of the lanes of every row. The accuracy
+run scores 20,000 generated roads on the barrel build and compares them with
+the float model (``make accuracy``). The upset campaign draws
 single-bit upsets of every flop and latch (``make upsets``, and the shorter
 ``make upsets-short``). The mutant run applies deliberate bugs to copies of the
 tree and expects a test to fail for each (``make mutants``).
