@@ -9,6 +9,7 @@ dv/tb/lul_tb_review_tests_pkg.sv
 dv/tb/lul_regs_dpi.c
 dv/tb/lul_tb_campaign_pkg.sv
 dv/tb/lul_tb_cover_tests_pkg.sv
+dv/tb/lul_tb_load_tests_pkg.sv
 dv/upset/lul_upset_hook.sv
 dv/tb/tb_faults.sv
 dv/tb/lul_tb_cover.sv

@@ -134,6 +134,8 @@ package lul_tb_control_tests_pkg;
     function new(lul_env env);
       super.new(env);
       env.max_cycles = 40_000_000;
+      // slow-control tests load over I2C
+      env.front_door = 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------

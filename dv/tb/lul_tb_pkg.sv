@@ -904,6 +904,57 @@ package lul_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Back door of the parameter load and the road table
+  // ==========================================================================
+
+  // Counter slots of the register file, address bits [7:1] of page 0x01
+  localparam int LoadCounters = 56;
+
+  // What a load, its passing check and the road writes leave in the block,
+  // as the hooks of tb_faults read it. TMR registers show all three copies.
+  typedef struct {
+    logic [CodeBits-1:0] bank        [2][BankWords];
+    logic [7:0]          check       [3];   // check state: checking, issue, word
+    logic [1:0]          bank_state  [3];   // bank pointer: valid, active
+    logic [15:0]         crc_expected;      // parameter store, taken at the reload
+    logic [15:0]         crc;               // parameter store, CRC of the last check
+    logic                check_double;
+    logic [15:0]         reg_crc;           // register file, CRC_HI and CRC_LO
+    logic                reg_crc_parity;
+    logic [7:0]          reg_crc_stage;
+    logic [7:0]          status;
+    logic [15:0]         counter     [LoadCounters];
+    lul_road_t           road        [Roads];
+  } lul_load_state_t;
+
+  // The hooks are given by tb_faults, which a gate-level run leaves out, so
+  // hook stays null there and the environment uses the front door. Each
+  // write is a deposit of the registers that a front-door load sets, made at
+  // the next falling edge.
+  virtual class lul_backdoor;
+    static lul_backdoor hook;
+
+    // bank holds code, and a check of it against crc has just passed
+    pure virtual function void load(bit bank, logic [CodeBits-1:0] code[BankWords],
+                                    bit [15:0] crc);
+
+    // entry index of the road table, committed by a write of its four bytes
+    pure virtual function void road(int index, lul_road_t entry);
+
+    // a load or road write is waiting for its falling edge
+    pure virtual function bit busy();
+
+    pure virtual function void peek(output lul_load_state_t state);
+  endclass
+
+  // Code word of one bank word, the Hsiao code of rtl/prim/lul_secded_enc.sv
+  function automatic logic [CodeBits-1:0] param_code(logic [DataBits-1:0] data);
+    logic [CodeBits-DataBits-1:0] check;
+    for (int r = 0; r < CodeBits - DataBits; r++) check[r] = ^(data & SecdedRows64[r]);
+    return {check, data};
+  endfunction
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
 
@@ -944,6 +995,13 @@ package lul_tb_pkg;
     bit                     reload_failed_seen;
     bit                     write_refused_seen;
     bit               [7:0] status_cleared;
+
+    // Parameters and road entries go in by the back door while the block is
+    // disabled and idle, where tb_faults gives it. A test of the load path
+    // sets front_door, and +FRONT_DOOR sets it for any test.
+    bit                     front_door;
+    int unsigned            backdoor_loads;
+    int unsigned            backdoor_roads;
 
     // stimulus
     lul_hit_t               hit_queue          [Layers] [         $];
@@ -996,6 +1054,7 @@ package lul_tb_pkg;
       ready_percent     = 100;
       align_exact       = 1'b1;
       first_cycle_layer = -1;
+      front_door        = $test$plusargs("FRONT_DOOR");
       restart_state();
     endfunction
 
@@ -1664,6 +1723,19 @@ package lul_tb_pkg;
       lul_view  next;
       road_table.set_road(road, base, slope, half_width, enable);
       next = new(road_table, view.enable);
+      if (!live && backdoor_idle()) begin
+        lul_road_t entry = '0;
+        entry.base       = 8'(base);
+        entry.slope      = 8'(slope);
+        entry.half_width = 4'(half_width);
+        entry.enable     = enable;
+        entry.parity     = ^entry;
+        lul_backdoor::hook.road(road, entry);
+        do @(posedge vif.clk); while (lul_backdoor::hook.busy());
+        view = next;
+        backdoor_roads++;
+        return;
+      end
       if (live) begin_change(next);
       write_regs(RegRoadBase + 16'(4 * road), '{8'(base), 8'(slope), 8'(half_width), 8'(enable)},
                  acks);
@@ -1807,9 +1879,43 @@ package lul_tb_pkg;
       end
     endfunction
 
+    // The back door is taken only while the block is disabled, nothing is in
+    // flight and no reload is open, so that no scan, road or check meets it
+    function bit backdoor_idle();
+      return !front_door && lul_backdoor::hook != null && !in_reset && !view.enable &&
+          !reload_open && in_flight() == 0 && !stimulus_pending();
+    endfunction
+
+    // What load_params, set_crc and a passing reload leave, in one deposit:
+    // the shadow bank's code words, the CRC registers, the check state and
+    // the bank pointer, and the model's view of them
+    task automatic backdoor_params(byte unsigned image[ParamBytes]);
+      bit                  shadow = !active_bank;
+      logic [CodeBits-1:0] code                  [BankWords];
+      lul_model            model = new();
+      foreach (code[w]) begin
+        logic [DataBits-1:0] data;
+        for (int k = 0; k < DataBits / 8; k++) data[8*k+:8] = image[DataBits/8*w+k];
+        code[w] = param_code(data);
+      end
+      lul_backdoor::hook.load(shadow, code, image_crc(image));
+      do @(posedge vif.clk); while (lul_backdoor::hook.busy());
+      foreach (image[a]) bank_image[shadow][a] = image[a];
+      model.set_params(bank_image[shadow]);
+      params[shadow] = model;
+      active_bank    = shadow;
+      bank_valid     = 1'b1;
+      backdoor_loads++;
+      lul_log::note($sformatf("PARAM: bank %0d loaded by the back door", shadow));
+    endtask
+
     // image, CRC, reload
     task automatic install_params(byte unsigned image[ParamBytes]);
       int unsigned refused;
+      if (backdoor_idle()) begin
+        backdoor_params(image);
+        return;
+      end
       load_params(image, 116, 20, refused);
       lul_log::check(refused == 0, $sformatf("PARAM: %0d writes refused", refused));
       set_crc(image_crc(image));

@@ -195,6 +195,8 @@ package lul_tb_tests_pkg;
   class test_single_road extends lul_test;
     function new(lul_env env);
       super.new(env);
+      // the load over I2C is part of the test
+      env.front_door = 1'b1;
     endfunction
 
     task automatic body();
@@ -731,6 +733,8 @@ package lul_tb_tests_pkg;
   class test_reload_mid_road extends lul_test;
     function new(lul_env env);
       super.new(env);
+      // loads and reloads over I2C
+      env.front_door = 1'b1;
     endfunction
 
     task automatic body();
@@ -985,6 +989,8 @@ package lul_tb_tests_pkg;
   class test_param_double extends lul_test;
     function new(lul_env env);
       super.new(env);
+      // reloads over I2C after the double error
+      env.front_door = 1'b1;
     endfunction
 
     task automatic body();
@@ -1285,6 +1291,8 @@ package lul_tb_tests_pkg;
   class test_bank_overwrite extends lul_test;
     function new(lul_env env);
       super.new(env);
+      // loads, checks and bank switches over I2C
+      env.front_door = 1'b1;
     endfunction
 
     task automatic body();

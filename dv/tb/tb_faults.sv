@@ -795,4 +795,153 @@ module tb_faults
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Back door of the parameter load and the road table
+  // --------------------------------------------------------------------------
+
+  // The environment's back door (lul_tb_pkg::lul_backdoor) deposits what a
+  // front-door load, its passing check and the road writes leave: the code
+  // words of the loaded bank, the expected and computed CRC, the check state
+  // and the bank pointer (all three TMR copies), the CRC field of the
+  // register file with its parity and staged byte, and each road entry with
+  // its parity and the register file's staged bytes. The handshake registers
+  // of the word port, the host byte access and the I2C target are left, since
+  // the next access writes them before they are read. A gate-level netlist
+  // has none of these names, so the section is left out there and the
+  // environment uses the front door.
+`ifndef LUL_GATE_LEVEL
+`define LUL_BACKDOOR_STORE  `LUL_DUT.u_param_store
+`define LUL_BACKDOOR_REGS   `LUL_DUT.u_regfile
+`define LUL_BACKDOOR_TABLE  `LUL_DUT.u_road_builder.g_table
+`define LUL_BACKDOOR_ROAD(r) r: `LUL_BACKDOOR_TABLE[r].entry_q = entry;
+
+  localparam int BackdoorFieldCrc = 5;  // FieldCrc of lul_regfile's field mask
+
+  // generate indices must be constants, so the road table and the counters
+  // are read through one view per entry and written by one case item each
+  lul_road_t   backdoor_road   [Roads];
+  logic [15:0] backdoor_counter[LoadCounters];
+
+  for (genvar r = 0; r < Roads; r++) begin : g_backdoor_road
+    assign backdoor_road[r] = `LUL_BACKDOOR_TABLE[r].entry_q;
+  end
+
+  for (genvar i = 0; i < LoadCounters; i++) begin : g_backdoor_counter
+    assign backdoor_counter[i] = `LUL_BACKDOOR_REGS.g_counter[i].count_q;
+  end
+
+  // The bank pointer moves outside a check here, which the parameter store
+  // asserts against, so its assertions rest until two edges have passed.
+  int backdoor_quiet = 0;
+
+  always @(negedge vif.clk) begin
+    if (backdoor_quiet > 0) begin
+      backdoor_quiet--;
+      if (backdoor_quiet == 0) $asserton(0, `LUL_BACKDOOR_STORE);
+    end
+  end
+
+  function automatic void backdoor_load(bit bank, logic [CodeBits-1:0] code[BankWords],
+                                        bit [15:0] crc);
+    $assertoff(0, `LUL_BACKDOOR_STORE);
+    backdoor_quiet = 3;
+    for (int w = 0; w < BankWords; w++) `LUL_BACKDOOR_STORE.bank_q[bank][w] = code[w];
+    `LUL_BACKDOOR_STORE.crc_expected_q = crc;
+    `LUL_BACKDOOR_STORE.crc_q          = crc;
+    `LUL_BACKDOOR_STORE.check_double_q = 1'b0;
+    // check state after the last word: not checking, nothing to issue, word
+    // one past the bank; pointer valid at the checked bank
+    for (int c = 0; c < 3; c++) begin
+      `LUL_BACKDOOR_STORE.u_check_state.copy_q[c] = {2'b00, WordAddrWidth'(BankWords)};
+      `LUL_BACKDOOR_STORE.u_bank_state.copy_q[c]  = {1'b1, bank};
+    end
+    `LUL_BACKDOOR_REGS.guarded_q.crc_expected = crc;
+    `LUL_BACKDOOR_REGS.parity_q[BackdoorFieldCrc] = ^crc;
+    `LUL_BACKDOOR_REGS.crc_stage_q = crc[7:0];
+  endfunction
+
+  function automatic void backdoor_write_road(int index, lul_road_t entry);
+    case (index)
+      `LUL_BACKDOOR_ROAD(0) `LUL_BACKDOOR_ROAD(1) `LUL_BACKDOOR_ROAD(2) `LUL_BACKDOOR_ROAD(3) `LUL_BACKDOOR_ROAD(4) `LUL_BACKDOOR_ROAD(5) `LUL_BACKDOOR_ROAD(6) `LUL_BACKDOOR_ROAD(7)
+      `LUL_BACKDOOR_ROAD(8) `LUL_BACKDOOR_ROAD(9) `LUL_BACKDOOR_ROAD(10) `LUL_BACKDOOR_ROAD(11) `LUL_BACKDOOR_ROAD(12) `LUL_BACKDOOR_ROAD(13) `LUL_BACKDOOR_ROAD(14) `LUL_BACKDOOR_ROAD(15)
+      `LUL_BACKDOOR_ROAD(16) `LUL_BACKDOOR_ROAD(17) `LUL_BACKDOOR_ROAD(18) `LUL_BACKDOOR_ROAD(19) `LUL_BACKDOOR_ROAD(20) `LUL_BACKDOOR_ROAD(21) `LUL_BACKDOOR_ROAD(22) `LUL_BACKDOOR_ROAD(23)
+      `LUL_BACKDOOR_ROAD(24) `LUL_BACKDOOR_ROAD(25) `LUL_BACKDOOR_ROAD(26) `LUL_BACKDOOR_ROAD(27) `LUL_BACKDOOR_ROAD(28) `LUL_BACKDOOR_ROAD(29) `LUL_BACKDOOR_ROAD(30) `LUL_BACKDOOR_ROAD(31)
+      `LUL_BACKDOOR_ROAD(32) `LUL_BACKDOOR_ROAD(33) `LUL_BACKDOOR_ROAD(34) `LUL_BACKDOOR_ROAD(35) `LUL_BACKDOOR_ROAD(36) `LUL_BACKDOOR_ROAD(37) `LUL_BACKDOOR_ROAD(38) `LUL_BACKDOOR_ROAD(39)
+      `LUL_BACKDOOR_ROAD(40) `LUL_BACKDOOR_ROAD(41) `LUL_BACKDOOR_ROAD(42) `LUL_BACKDOOR_ROAD(43) `LUL_BACKDOOR_ROAD(44) `LUL_BACKDOOR_ROAD(45) `LUL_BACKDOOR_ROAD(46) `LUL_BACKDOOR_ROAD(47)
+      `LUL_BACKDOOR_ROAD(48) `LUL_BACKDOOR_ROAD(49) `LUL_BACKDOOR_ROAD(50) `LUL_BACKDOOR_ROAD(51) `LUL_BACKDOOR_ROAD(52) `LUL_BACKDOOR_ROAD(53) `LUL_BACKDOOR_ROAD(54) `LUL_BACKDOOR_ROAD(55)
+      `LUL_BACKDOOR_ROAD(56) `LUL_BACKDOOR_ROAD(57) `LUL_BACKDOOR_ROAD(58) `LUL_BACKDOOR_ROAD(59) `LUL_BACKDOOR_ROAD(60) `LUL_BACKDOOR_ROAD(61) `LUL_BACKDOOR_ROAD(62) `LUL_BACKDOOR_ROAD(63)
+      default: ;
+    endcase
+    `LUL_BACKDOOR_REGS.road_base_q       = entry.base;
+    `LUL_BACKDOOR_REGS.road_slope_q      = entry.slope;
+    `LUL_BACKDOOR_REGS.road_half_width_q = entry.half_width;
+    `LUL_BACKDOOR_REGS.road_write_q      = '{valid: 1'b0, index: RoadWidth'(index), entry: entry};
+  endfunction
+
+  // Requests of the environment are served at the next falling edge by a
+  // process of this module, because Verilator refuses a deposit into a
+  // design register from a class method.
+  bit                  backdoor_load_pending = 1'b0;
+  bit                  backdoor_load_bank;
+  logic [CodeBits-1:0] backdoor_load_code [BankWords];
+  bit   [        15:0] backdoor_load_crc;
+  int                  backdoor_road_index = -1;
+  lul_road_t           backdoor_road_entry;
+
+  always @(negedge vif.clk) begin
+    if (backdoor_load_pending)
+      backdoor_load(backdoor_load_bank, backdoor_load_code, backdoor_load_crc);
+    if (backdoor_road_index >= 0) backdoor_write_road(backdoor_road_index, backdoor_road_entry);
+    backdoor_load_pending = 1'b0;
+    backdoor_road_index   = -1;
+  end
+
+  function automatic void backdoor_peek(output lul_load_state_t state);
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < BankWords; w++) state.bank[b][w] = `LUL_BACKDOOR_STORE.bank_q[b][w];
+    for (int c = 0; c < 3; c++) begin
+      state.check[c]      = `LUL_BACKDOOR_STORE.u_check_state.copy_q[c];
+      state.bank_state[c] = `LUL_BACKDOOR_STORE.u_bank_state.copy_q[c];
+    end
+    state.crc_expected   = `LUL_BACKDOOR_STORE.crc_expected_q;
+    state.crc            = `LUL_BACKDOOR_STORE.crc_q;
+    state.check_double   = `LUL_BACKDOOR_STORE.check_double_q;
+    state.reg_crc        = `LUL_BACKDOOR_REGS.guarded_q.crc_expected;
+    state.reg_crc_parity = `LUL_BACKDOOR_REGS.parity_q[BackdoorFieldCrc];
+    state.reg_crc_stage  = `LUL_BACKDOOR_REGS.crc_stage_q;
+    state.status         = `LUL_BACKDOOR_REGS.status_q;
+    foreach (state.counter[i]) state.counter[i] = backdoor_counter[i];
+    foreach (state.road[r]) state.road[r] = backdoor_road[r];
+  endfunction
+
+  class backdoor_hooks extends lul_backdoor;
+    virtual function void load(bit bank, logic [CodeBits-1:0] code[BankWords], bit [15:0] crc);
+      backdoor_load_bank    = bank;
+      backdoor_load_code    = code;
+      backdoor_load_crc     = crc;
+      backdoor_load_pending = 1'b1;
+    endfunction
+
+    virtual function void road(int index, lul_road_t entry);
+      backdoor_road_index = index;
+      backdoor_road_entry = entry;
+    endfunction
+
+    virtual function bit busy();
+      return backdoor_load_pending || backdoor_road_index >= 0;
+    endfunction
+
+    virtual function void peek(output lul_load_state_t state);
+      backdoor_peek(state);
+    endfunction
+  endclass
+
+  initial begin
+    static backdoor_hooks hooks = new();
+    lul_backdoor::hook = hooks;
+  end
+
+`undef LUL_BACKDOOR_ROAD
+`endif
+
 endmodule

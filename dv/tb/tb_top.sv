@@ -11,6 +11,7 @@ module tb_top;
   import lul_tb_campaign_pkg::*;
   import lul_tb_cover_tests_pkg::*;
   import lul_tb_review_tests_pkg::*;
+  import lul_tb_load_tests_pkg::*;
 
 `ifdef LUL_ENDCAP
   localparam lul_cfg_t Cfg = LulCfgEndcap;
@@ -117,6 +118,7 @@ module tb_top;
     if (test == null) test = lul_campaign_test_factory::create(name, env);
     if (test == null) test = lul_cover_test_factory::create(name, env);
     if (test == null) test = lul_review_test_factory::create(name, env);
+    if (test == null) test = lul_load_test_factory::create(name, env);
 `ifdef LUL_GATE_LEVEL
 `ifdef LUL_GLS
     if (test == null) test = lul_gls_tests_pkg::lul_gls_test_factory::create(name, env);

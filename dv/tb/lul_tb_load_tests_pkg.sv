@@ -1,0 +1,192 @@
+// ============================================================================
+// lul_tb_load_tests_pkg.sv : tests of the parameter load back door
+// ============================================================================
+
+package lul_tb_load_tests_pkg;
+
+  import lul_pkg::*;
+  import lul_model_pkg::*;
+  import lul_tb_pkg::*;
+  import lul_tb_tests_pkg::*;
+
+  // ==========================================================================
+  // backdoor_load_equal
+  // ==========================================================================
+
+  // Two images and a road table go in by the front door, the end state is
+  // read by the hooks, the block is reset, the same goes in by the back door
+  // and every item read back must be equal. Then a few roads run on the
+  // block loaded by the back door.
+  class test_backdoor_load_equal extends lul_test;
+    localparam int TableRoads = 12;
+
+    byte unsigned other[ParamBytes];
+    int           road_base [TableRoads];
+    int           road_slope[TableRoads];
+    int           road_width[TableRoads];
+    bit           road_on   [TableRoads];
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      lul_load_state_t front;
+      lul_load_state_t back;
+      byte unsigned    front_image[2][ParamBytes];
+      bit              front_active;
+      longint          at;
+
+      if (lul_backdoor::hook == null) begin
+        lul_log::error("no back door in this build");
+        return;
+      end
+
+      // a second image and a table with a disabled entry and a rewritten one
+      foreach (other[a]) other[a] = weights[a] ^ 8'($urandom_range(255) & 8'h11);
+      foreach (road_base[r]) begin
+        road_base[r]  = int'($urandom_range(230, 20));
+        road_slope[r] = int'($urandom_range(60)) - 30;
+        road_width[r] = int'($urandom_range(3, 1));
+        road_on[r]    = r != 4;
+      end
+
+      env.front_door = 1'b1;
+      load_all();
+      lul_backdoor::hook.peek(front);
+      front_image  = env.bank_image;
+      front_active = env.active_bank;
+      lul_log::check(env.backdoor_loads == 0 && env.backdoor_roads == 0,
+                     "the front-door pass used the back door");
+      check_image(front, front_active, weights);
+      check_image(front, !front_active, other);
+
+      env.apply_reset();
+      env.front_door = 1'b0;
+      load_all();
+      lul_backdoor::hook.peek(back);
+      lul_log::check(env.backdoor_loads == 2 && env.backdoor_roads == TableRoads + 2, $sformatf(
+                     "back door used for %0d loads and %0d road writes, expected 2 and %0d",
+                     env.backdoor_loads, env.backdoor_roads, TableRoads + 2));
+      compare(front, back);
+      lul_log::check(env.active_bank == front_active && env.bank_valid,
+                     "model: active bank or valid bit differ between the doors");
+      foreach (front_image[k, a])
+        lul_log::check(env.bank_image[k][a] == front_image[k][a], $sformatf(
+                       "model: byte %0d of bank %0d differs between the doors", a, k));
+
+      // roads on the block loaded by the back door
+      env.set_enable(1'b1);
+      for (int r = 0; r < TableRoads; r++) begin
+        if (!road_on[r]) continue;
+        send_road(r, (r % 3 == 0) ? 32 : 10 + r, 3, r % 2, at);
+        env.drain();
+      end
+      lul_log::check(env.sb.words.size() > 0, "no word from the roads");
+      finish_checks();
+    endtask
+
+    // the same settings, two images and the table, by whichever door is set
+    task automatic load_all();
+      env.check_identity();
+      env.configure(threshold, 8, 0, 1);
+      env.sync_counter();
+      env.install_params(other);
+      env.install_params(weights);
+      foreach (road_base[r])
+        env.write_road(r, road_base[r], road_slope[r], road_width[r], road_on[r]);
+      env.write_road(7, 0, 0, 0, 1'b0);
+      env.write_road(7, road_base[7], road_slope[7], road_width[7], road_on[7]);
+      env.wait_cycles(16);
+    endtask
+
+    // the bank holds the code words of the image
+    function void check_image(lul_load_state_t s, bit bank, byte unsigned image[ParamBytes]);
+      for (int w = 0; w < BankWords; w++) begin
+        logic [DataBits-1:0] data;
+        for (int k = 0; k < DataBits / 8; k++) data[8*k+:8] = image[DataBits/8*w+k];
+        lul_log::check(s.bank[bank][w] === param_code(data), $sformatf(
+                       "front door: bank %0d word %0d holds %h, the code of the image is %h",
+                       bank, w, s.bank[bank][w], param_code(data)));
+      end
+    endfunction
+
+    static function logic [7:0] vote8(logic [7:0] a, logic [7:0] b, logic [7:0] c);
+      return (a & b) | (a & c) | (b & c);
+    endfunction
+
+    function void compare(lul_load_state_t f, lul_load_state_t b);
+      int items = 0;
+      int differ = 0;
+
+      for (int k = 0; k < 2; k++)
+        for (int w = 0; w < BankWords; w++)
+          item($sformatf("bank %0d word %0d", k, w), f.bank[k][w], b.bank[k][w], items, differ);
+      for (int c = 0; c < 3; c++) begin
+        item($sformatf("check state copy %0d", c), f.check[c], b.check[c], items, differ);
+        item($sformatf("bank pointer copy %0d", c), f.bank_state[c], b.bank_state[c], items, differ);
+      end
+      item("voted check state", vote8(f.check[0], f.check[1], f.check[2]),
+           vote8(b.check[0], b.check[1], b.check[2]), items, differ);
+      item("voted bank pointer and valid",
+           vote8(f.bank_state[0], f.bank_state[1], f.bank_state[2]),
+           vote8(b.bank_state[0], b.bank_state[1], b.bank_state[2]), items, differ);
+      item("expected CRC", f.crc_expected, b.crc_expected, items, differ);
+      item("CRC of the check", f.crc, b.crc, items, differ);
+      item("double error of the check", f.check_double, b.check_double, items, differ);
+      item("CRC register", f.reg_crc, b.reg_crc, items, differ);
+      item("CRC register parity", f.reg_crc_parity, b.reg_crc_parity, items, differ);
+      item("CRC register staged byte", f.reg_crc_stage, b.reg_crc_stage, items, differ);
+      item("STATUS", f.status, b.status, items, differ);
+      foreach (f.counter[i])
+        item($sformatf("counter %0d", i), f.counter[i], b.counter[i], items, differ);
+      foreach (f.road[r])
+        item($sformatf("road entry %0d", r), f.road[r], b.road[r], items, differ);
+      lul_log::note($sformatf("%0d items compared, %0d differ", items, differ));
+    endfunction
+
+    function void item(string name, logic [1023:0] f, logic [1023:0] b, ref int items,
+                       ref int differ);
+      items++;
+      if (f === b) return;
+      differ++;
+      lul_log::error($sformatf("%s: front door %0h, back door %0h", name, f, b));
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // random_traffic_front
+  // ==========================================================================
+
+  // random_traffic with its parameters and roads by the front door, one seed
+  // per build, so that a random test still loads over I2C
+  class test_random_traffic_front extends test_random_traffic;
+    function new(lul_env env);
+      super.new(env);
+      env.front_door = 1'b1;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Factory
+  // ==========================================================================
+
+  class lul_load_test_factory;
+    static function lul_test create(string name, lul_env env);
+      test_backdoor_load_equal  backdoor_load_equal;
+      test_random_traffic_front random_traffic_front;
+      case (name)
+        "backdoor_load_equal": begin
+          backdoor_load_equal = new(env);
+          return backdoor_load_equal;
+        end
+        "random_traffic_front": begin
+          random_traffic_front = new(env);
+          return random_traffic_front;
+        end
+        default: return null;
+      endcase
+    endfunction
+  endclass
+
+endpackage
