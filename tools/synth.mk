@@ -28,7 +28,7 @@ SYNTH_UNITS   := lul_top lul_ingest lul_road_builder lul_candidate_queue lul_seq
                  lul_regfile lul_i2c_target lul_clock_gate
 
 SYNTH_OUTPUTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt memories.rpt counts.rpt \
-                 registers.tsv summary.txt synth.log
+                 free_clock.rpt registers.tsv summary.txt synth.log
 
 # -----------------------------------------------------------------------------
 # One build

@@ -174,6 +174,29 @@ dict for {register bits} $tmr_gates {
   }
 }
 
+# Cells on the free clock: every pin that the net of the clock port reaches,
+# with no gate between. A sink that is neither a flop, a clock gate nor a
+# macro is listed as other, and syn/report.py refuses the run then.
+set free_counts [dict create flop 0 gate 0 macro 0 other 0]
+set free_list [open $out_dir/free_clock.rpt w]
+puts $free_list "# kind cell reference"
+foreach pin [get_pins -of_objects [get_nets -of_objects [get_ports clk_i]]] {
+  set cell [get_cells -of_objects $pin]
+  set reference [get_property $cell ref_name]
+  if {[lsearch -exact $flops $cell] >= 0} {
+    set kind flop
+  } elseif {[string match sg13g2_slgcp* $reference]} {
+    set kind gate
+  } elseif {[get_property $cell is_macro]} {
+    set kind macro
+  } else {
+    set kind other
+  }
+  dict incr free_counts $kind
+  puts $free_list "$kind [get_full_name $cell] $reference"
+}
+close $free_list
+
 set counts [open $out_dir/counts.rpt w]
 puts $counts "macros [llength $macros]"
 puts $counts "macros in the candidate queue [count_named $macros *u_candidate_queue*]"
@@ -188,6 +211,10 @@ puts $counts "registers merged across copies $cross_merges"
 puts $counts "protected bits behind added gates $foreign_gates"
 puts $counts "tmr copy bits behind no clock gate $ungated_copies"
 puts $counts "tmr gates shared across copies $shared_gates"
+puts $counts "free-clock flops [dict get $free_counts flop]"
+puts $counts "free-clock clock gates [dict get $free_counts gate]"
+puts $counts "free-clock macros [dict get $free_counts macro]"
+puts $counts "free-clock other sinks [dict get $free_counts other]"
 close $counts
 
 write_netlist $out_dir/$top.v
