@@ -654,10 +654,10 @@ could otherwise mask the STATUS.CONFIG_ERROR bit that its own parity error sets.
 A read of ALARM_MASK still returns the stored value.
 
 The gates of the following table sit behind the root gate ``u_root_gate``, which
-opens for a request and the cycles that finish it, a change of the status input,
-a registered increment or STATUS bit and a change of the configuration error. An
-increment pulse changes the status input in its cycle and is counted from the
-registered copy in the next, so both cycles are open and no pulse is lost. The
+opens for a request and the cycles that finish it, a status pulse coming in or
+held, a status level that differs from its register and a change of the
+configuration error. An increment pulse opens it in its own cycle and, held in
+the status register, in the next, in which it is counted, so no pulse is lost. The
 voted ENABLE and THRESHOLD copies take their clocks from the roots
 ``g_copy_root[k].u_copy_root_gate``, which open for any request and for the
 refresh. In idle only the root cells see every clock edge, and the copy roots
@@ -673,7 +673,8 @@ Gate                             Registers                                Opened
 ``u_clock_gate_counter``         the counters of one source, 6 instances  any increment of the group, the registered
                                  (ingest, pool, engine, parameter store,  CLEAR
                                  output, configuration)
-``u_clock_gate_status``          registered status pulses                 a change of the status input
+``u_clock_gate_status``          registered status pulses                 a status pulse coming in or held, a level
+                                                                          that differs from its register
 ``u_clock_gate_config``          parity-guarded fields, parity bits       an accepted write of a guarded field
 ``u_clock_gate_stage``           staged ORBIT, CRC and road bytes         an accepted write of a staged byte
 ``u_clock_gate_error``           configuration error, its rise, STATUS    a change of the error, its rise, a STATUS bit

@@ -157,19 +157,44 @@ module lul_regfile
   logic        counter_clear_q;
   logic        config_rise_q;
 
+  // The status gate opens while a pulse comes in or is held, and while a
+  // level differs from its register. This covers every change of the status,
+  // and an OR of the pulses is shallower than a compare of the whole input,
+  // which arrives late.
+  // verilator lint_off UNUSEDSIGNAL
+  // The levels are picked from the whole status.
+  function automatic lul_status_t status_levels(lul_status_t status);
+    lul_status_t levels = '0;
+    levels.road_error  = status.road_error;
+    levels.bank_active = status.bank_active;
+    levels.bank_valid  = status.bank_valid;
+    levels.checking    = status.checking;
+    levels.shadow_held = status.shadow_held;
+    return levels;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic status_change;
   logic status_clk;
+
+  assign status_change = (|(status_i ^ status_levels(status_i)))
+                      || (|(unit_status_q ^ status_levels(unit_status_q)))
+                      || (status_levels(status_i) != status_levels(unit_status_q));
 
   lul_clock_gate u_clock_gate_status (
       .clk_i        (root_clk),
-      .enable_i     ((status_i != unit_status_q) || !rst_ni),
+      .enable_i     (status_change || !rst_ni),
       .test_enable_i(1'b0),
       .clk_o        (status_clk)
   );
 
+  // The load takes the input whole. A hold multiplexer would keep the same
+  // value, because the input differs from the register only while the gate
+  // opens, and its select would put the late input on every enable pin.
   always_ff @(posedge status_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_status_q <= '0;
-    end else if (status_i != unit_status_q) begin
+    end else begin
       unit_status_q <= status_i;
     end
   end
@@ -866,9 +891,10 @@ module lul_regfile
   // ==========================================================================
 
   // Every write strobe is qualified by the request, and a STATUS clear with it.
-  assign data_wake = (status_i != unit_status_q) || (|group_active) || (|status_set)
-                  || (config_error_d != config_error_q) || config_rise_q || reg_req_i.valid
-                  || reg_rsp_q.valid || param_req_q.valid || param_rsp_i.valid
+  // The registered increments and STATUS bits come from held pulses and the
+  // rise of the configuration error.
+  assign data_wake = status_change || (config_error_d != config_error_q) || config_rise_q
+                  || reg_req_i.valid || reg_rsp_q.valid || param_req_q.valid || param_rsp_i.valid
                   || road_write_q.valid || reload_q || counter_clear_q || !rst_ni;
 
   assign copy_wake = reg_req_i.valid || refresh_i || !rst_ni;
@@ -921,7 +947,8 @@ module lul_regfile
 
   // the roots are open for every load behind them
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (config_load || write_accept || (|status_clear) || counter_clear) |-> data_wake)
+                   (config_load || write_accept || (|status_clear) || counter_clear
+                    || (status_i != unit_status_q) || (|group_active) || (|status_set)) |-> data_wake)
   else $error("lul_regfile: load behind a closed data root");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_accept && voted_load) |-> copy_wake)
