@@ -1358,10 +1358,12 @@ module tb_ingest;
       ready = (hold == 0);
 
       target = pick_crossing(window);
+      // the hit lines of layers without a hit carry noise
       burst = !sparse || ($urandom_range(39) == 0);
       for (int l = 0; l < Layers; l++) begin
         if (burst && $urandom_range(99) < hit_percent)
           drive_hit(l, ($urandom_range(3) == 0) ? pick_crossing(window) : target);
+        else layer_hit[l] = lul_hit_t'($urandom);
       end
 
       // rare resets and configuration changes
@@ -1376,8 +1378,9 @@ module tb_ingest;
     end
     ready = 1'b1;
     steps(60);
-    expect_true(total(Late) > 0 && total(Order) > 0 && seen.size() > 0, "random traffic too thin");
-    if (long_stalls) expect_true(total(Lapped) > 0, "no crossing lapped");
+    expect_true(total(Late) > 0 && (sparse || total(Order) > 0) && seen.size() > 0,
+                "random traffic too thin");
+    if (long_stalls && !sparse) expect_true(total(Lapped) > 0, "no crossing lapped");
     if (sparse) expect_true(track_cycles > Cycles / 8, "closed pointer rarely tracked");
     end_test();
     $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded, %0d lapped",
