@@ -50,8 +50,8 @@ Each layer takes its hit into an entry register on the free clock, behind a
 gate that its valid input opens directly, so the first hit after an idle spell,
 after reset or in a bunch-reset cycle is never lost to a closed root gate. The
 hit is judged in the next cycle. The bunch reset passes through an entry stage
-of its own (``u_bunch_entry``, voted), and a committed change of ORBIT is held
-pending for one cycle, so the crossing counter, the closed pointer, closes,
+of its own (``u_bunch_entry``, voted), and a committed ORBIT is held pending
+beside the length in use for one cycle, so the crossing counter, the closed pointer, closes,
 flushes and clears all run one cycle behind the ports. A hit therefore meets
 the counter and closed pointer of the cycle in which it was presented, and the
 rules of the interface specification hold unchanged. The entry stage adds one
@@ -110,7 +110,7 @@ bunch-reset entry                                      1      one voted register
 crossing counter, phase                                13     two voted registers
 closed pointer, span                                   24     two voted registers
 tracking bit                                           1      one voted register
-orbit length in use, started, change pending           14     one voted register
+orbit length in use and committed, started, pending    26     one voted register
 =====================================================  =====  =============================
 
 The crossing of the newest buffered hit, which the order check reads, and the

@@ -91,9 +91,10 @@ module lul_ingest #(
   // ==========================================================================
 
   // The orbit length in use is held so that a change restarts the counter
-  // with the old length still applied for that one cycle. The change is
-  // marked pending in the cycle it is committed and taken in the next, in
-  // step with the entry stage. The first cycle after reset takes the
+  // with the old length still applied for that one cycle. A committed length
+  // is held as the next one and marked pending, and the restart takes it a
+  // cycle later, in step with the entry stage. A second commit in that cycle
+  // is held the same way behind it. The first cycle after reset takes the
   // configured length directly without a restart. All of it is voted,
   // because an upset of the held length would restart the counter and flush
   // every FIFO.
@@ -101,6 +102,7 @@ module lul_ingest #(
     logic      pending;
     logic      started;
     crossing_t orbit;
+    crossing_t next;
   } orbit_state_t;
 
   orbit_state_t orbit_state_q;
@@ -113,19 +115,25 @@ module lul_ingest #(
   logic         restart;
 
   assign started       = orbit_state_q.started;
-  assign orbit_changed = (config_i.orbit_length != orbit_state_q.orbit);
   assign restart       = orbit_state_q.pending;
+  assign orbit_changed = restart ? (config_i.orbit_length != orbit_state_q.next) :
+                                   (config_i.orbit_length != orbit_state_q.orbit);
   assign orbit         = started ? orbit_state_q.orbit : config_i.orbit_length;
   assign orbit_last    = orbit - 1'b1;
 
   assign orbit_load    = !started || restart || orbit_changed;
-  assign orbit_state_d = (!started || restart) ?
-      orbit_state_t'{pending: 1'b0, started: 1'b1, orbit: config_i.orbit_length} :
-      orbit_state_t'{pending: 1'b1, started: 1'b1, orbit: orbit_state_q.orbit};
+
+  always_comb begin
+    orbit_state_d.pending = started && orbit_changed;
+    orbit_state_d.started = 1'b1;
+    orbit_state_d.orbit   = !started ? config_i.orbit_length :
+                            restart ? orbit_state_q.next : orbit_state_q.orbit;
+    orbit_state_d.next    = config_i.orbit_length;
+  end
 
   lul_tmr_reg #(
       .T         (orbit_state_t),
-      .ResetValue({2'b00, crossing_t'(lul_pkg::DefaultOrbit)}),
+      .ResetValue({2'b00, crossing_t'(lul_pkg::DefaultOrbit), crossing_t'(lul_pkg::DefaultOrbit)}),
       .CopyClocks(1'b1)
   ) u_orbit (
       .clk_i     (clk_i),

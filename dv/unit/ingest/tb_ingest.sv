@@ -1325,6 +1325,28 @@ module tb_ingest;
     expect_true(drops() == 0 && loss_seen == 0, "hits of the commit cycle counted or flagged");
     expect_true(seen_event(0, 1 << 3) && seen.size() == 1, "event 0 under the new length wrong");
     end_test();
+
+    // commits in two cycles in a row, each clearing the hits of the other
+    begin_test("ORBIT committed in two cycles in a row");
+    start(3564, 3, 1, 0);
+    steps(300);
+    run_to(60, 0);
+    drive_hit(1, 60);
+    step();
+    cfg.orbit_length = 200;
+    drive_hit(2, 60);
+    step();
+    cfg.orbit_length = 150;
+    drive_hit(3, 0);
+    step();
+    drive_hit(4, 0);
+    step();
+    cfg.enable = 1'b1;
+    steps(20);
+    expect_true(m_orbit == 150, "model orbit not at the second length");
+    expect_true(drops() == 0 && loss_seen == 0, "hits of the commit cycles counted or flagged");
+    expect_true(seen_event(0, 1 << 4) && seen.size() == 1, "event 0 under the second length wrong");
+    end_test();
   endtask
 
   // ==========================================================================
