@@ -667,7 +667,8 @@ package lul_tb_fault_tests_pkg;
       lul_hit_t hit;
       longint   at;
       two_crossings(crossing, hit, at);
-      env.wait_until(at + 1);
+      // the head loads a cycle after the hit, behind the entry register
+      env.wait_until(at + 2);
       arm(0, FtFifoHead, FmNow, 0, 0, 20 + 2);
       wait_applied(0, 4, "FIFO head");
       disarm(0);
@@ -994,7 +995,8 @@ package lul_tb_fault_tests_pkg;
   // ==========================================================================
 
   // Each clock-gate latch is flipped while its clock is high, during a road
-  // and between roads. Every word must be the model's, voted or aborted with
+  // and between roads. The roots of the ingest are flipped as the hits
+  // enter. Every word must be the model's, voted or aborted with
   // a flag.
   class test_gate_latch_upset extends lul_fault_test;
     function new(lul_env env);
@@ -1019,6 +1021,20 @@ package lul_tb_fault_tests_pkg;
           env.wait_until(at + 40 + 97 * when);
           arm(0, FtGateLatch, FmNow, copy, index, 0);
           wait_applied(0, 4, "gate latch");
+          disarm(0);
+          env.drain(3000);
+        end
+      end
+
+      // the data root and one copy root of the ingest, as the hits enter and
+      // after the event has left
+      for (int g = 0; g < 2; g++) begin
+        int offsets[3] = '{0, 2, 60};
+        foreach (offsets[w]) begin
+          send_road(road_a, 32, 3, 0, at);
+          env.wait_until(at + offsets[w]);
+          arm(0, FtGateLatch, FmNow, g, 5 + g, 0);
+          wait_applied(0, 4, "ingest root latch");
           disarm(0);
           env.drain(3000);
         end

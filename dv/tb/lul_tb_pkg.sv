@@ -119,7 +119,8 @@ package lul_tb_pkg;
     FtOutQueue,      // output queue entry index places behind the oldest
     FtRoadEntry,     // road-table entry FaultRoad
     FtConfig,        // committed configuration
-    FtGateLatch,     // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy
+    FtGateLatch,     // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy,
+                     // 5 ingest data root, 6 ingest root of copy, 7 entry gate of layer 5
     FtHeadFlags,     // copy: TMR copy, FaultLayer head flags, bit 0 match, 1 uncorrectable
     FtBuilderBusy,   // copy: TMR copy, road builder busy state
     FtLaneInput,     // copy: datapath, index: lane register 0 to 11

@@ -1300,45 +1300,26 @@ package lul_tb_review_tests_pkg;
   // ==========================================================================
 
   // The waiting head of layer 5 takes a single-bit error when its hit
-  // arrives, which is corrected only where the hit is read and never written
-  // back. A second bit of the same word is upset from 4 cycles before the
-  // close of its crossing to 4 cycles after it. An upset before the close
-  // makes a double-bit error at the read, so the hit is discarded, counted in
-  // FIFO_ECC and DROP_L and reported by the loss flag. An upset after it
-  // finds the hit gone, and the first error is corrected and counted in
-  // FIFO_CORRECTED. Within a cycle of the close either may happen, and the
-  // word and counters must then agree with the one seen. The sweep runs on a
-  // road of 32 layers and on one of exactly MIN_HITS layers, which loses its
-  // candidate when the hit is discarded.
+  // arrives, which is corrected and written back in the next cycle. A second
+  // bit of the same word is upset from 4 cycles before the close of its
+  // crossing to 4 cycles after it. An upset while the hit still waits finds
+  // a word with a single-bit error again, which is corrected in turn, so the
+  // hit is never discarded and FIFO_ECC stays at zero. It is counted a
+  // second time in FIFO_CORRECTED when it meets the hit, and the hit leaves
+  // at the end of the cycle after the close of the ports, behind the entry
+  // stage. Up to two cycles after the close either may happen. The sweep
+  // runs on a road of 32 layers and on one of exactly MIN_HITS layers.
   class test_head_double_upset extends lul_review_test;
     localparam int Window    = 4;
     localparam int FirstBit  = 14;
     localparam int SecondBit = 9;
 
     int discarded = 0;
-    int corrected = 0;
+    int fewest    = 0;
+    int most      = 0;
 
     function new(lul_env env);
       super.new(env);
-    endfunction
-
-    // the expected event without the hit of FaultLayer, as another outcome
-    function lul_event_exp add_discard(int crossing, bit only);
-      foreach (env.sb.pending[i]) begin
-        lul_event_exp e = env.sb.pending[i];
-        lul_event_exp without;
-        if (e.crossing != crossing) continue;
-        without = new();
-        without.crossing    = e.crossing;
-        without.mask        = e.mask & ~(32'h1 << FaultLayer);
-        without.hits        = e.hits;
-        without.close_cycle = e.close_cycle;
-        if (only) foreach (e.outcomes[o]) e.outcomes[o].alive = 1'b0;
-        e.outcomes.push_back(env.make_outcome(without, env.view, 1'b0));
-        return e;
-      end
-      lul_log::error($sformatf("testbench: no expected event of crossing %0d", crossing));
-      return null;
     endfunction
 
     task automatic one_case(int layers, int offset);
@@ -1348,14 +1329,13 @@ package lul_tb_review_tests_pkg;
       int              first = env.sb.words.size();
       longint          at;
       longint          close;
-      lul_event_exp    e;
       int              words;
       bit              lost;
 
       road_hits(road_a, first_layers(layers), valid, hits);
       at    = env.schedule_event(crossing, valid, hits);
       close = close_of(crossing);
-      env.wait_until(at + 1);
+      env.wait_until(at + 2);
       arm(0, FtFifoHead, FmNow, 0, 0, FirstBit);
       wait_applied(0, 4, "first head upset");
       disarm(0);
@@ -1363,9 +1343,6 @@ package lul_tb_review_tests_pkg;
       arm(0, FtFifoHead, FmNow, 0, 0, SecondBit);
       wait_applied(0, 4, "second head upset");
       disarm(0);
-
-      env.wait_until(close + 2);
-      if (offset <= 1) e = add_discard(crossing, offset < -1);
       env.drain(3000);
 
       words = 0;
@@ -1376,23 +1353,19 @@ package lul_tb_review_tests_pkg;
           lost = env.sb.words[i].hit_count != CountWidth'(layers);
         end
       if (words == 0) lost = 1'b1;
-      if (offset < -1) lul_log::check(lost, $sformatf(
-                                      "%0d layers, second upset %0d cycles from the close: hit kept",
-                                      layers, offset));
-      if (offset > 1) lul_log::check(!lost, $sformatf(
-                                     "%0d layers, second upset %0d cycles from the close: hit lost",
-                                     layers, offset));
+      lul_log::check(!lost, $sformatf(
+                     "%0d layers, second upset %0d cycles from the close: hit discarded",
+                     layers, offset));
       lul_log::note($sformatf("%0d layers, second upset %0d cycles from the close: hit %s, %0d words",
                               layers, offset, lost ? "discarded" : "kept", words));
 
-      // the model learns which of the two happened
+      // each upset that meets the waiting hit is corrected once
+      fewest += (offset <= 1) ? 2 : 1;
+      most   += (offset <= 3) ? 2 : 1;
       if (lost) begin
         discarded++;
         env.align.layer_total[FaultLayer]++;
         env.sb.note_loss(close, 1'b1);
-      end else corrected++;
-      if (e != null) begin
-        foreach (e.outcomes[o]) if (e.outcomes[o].unseen() > 0) e.outcomes[o].alive = 1'b0;
       end
     endtask
 
@@ -1405,10 +1378,10 @@ package lul_tb_review_tests_pkg;
       one_road(road_b);
       env.read_counter(RegFifoEcc, ecc);
       env.read_counter(RegFifoCorrected, fixed);
-      lul_log::note($sformatf("%0d hits discarded, %0d corrected; FIFO_ECC %0d, FIFO_CORRECTED %0d",
-                              discarded, corrected, ecc, fixed));
+      lul_log::note($sformatf("%0d hits discarded; FIFO_ECC %0d, FIFO_CORRECTED %0d of %0d to %0d",
+                              discarded, ecc, fixed, fewest, most));
       env.expect_count("FIFO_ECC", discarded, discarded);
-      env.expect_count("FIFO_CORRECTED", corrected, corrected);
+      env.expect_count("FIFO_CORRECTED", fewest, most);
       finish_checks();
     endtask
   endclass

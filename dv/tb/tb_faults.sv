@@ -37,6 +37,9 @@
 `define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
 `define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
 `define LUL_HEAD_FLAGS  `LUL_LAYER.u_head_flags.copy_q
+`define LUL_GATE_INGEST `LUL_DUT.u_ingest.u_root_gate.enable_q
+`define LUL_COPY_ROOT   `LUL_DUT.u_ingest.g_copy_root
+`define LUL_GATE_ENTRY  `LUL_LAYER.u_entry_gate.enable_q
 `define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_buffers.copy_q
 `define LUL_LANES0      `LUL_MAC0.input_activation_q
 `define LUL_LANES1      `LUL_MAC1.input_activation_q
@@ -404,15 +407,24 @@ module tb_faults
         2: `LUL_GATE_BANK1 = !`LUL_GATE_BANK1;
 `ifdef LUL_ENDCAP
         3: `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
-        default: `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
+        4: `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
 `else
         3:
         if (vif.fault_copy[ch] == 0) `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
         else `LUL_GATE_MAC1 = !`LUL_GATE_MAC1;
-        default:
+        4:
         if (vif.fault_copy[ch] == 0) `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
         else `LUL_GATE_ACT1 = !`LUL_GATE_ACT1;
 `endif
+        5: `LUL_GATE_INGEST = !`LUL_GATE_INGEST;
+        6:
+        case (vif.fault_copy[ch])
+          0: `LUL_COPY_ROOT[0].u_copy_root_gate.enable_q = !`LUL_COPY_ROOT[0].u_copy_root_gate.enable_q;
+          1: `LUL_COPY_ROOT[1].u_copy_root_gate.enable_q = !`LUL_COPY_ROOT[1].u_copy_root_gate.enable_q;
+          default:
+          `LUL_COPY_ROOT[2].u_copy_root_gate.enable_q = !`LUL_COPY_ROOT[2].u_copy_root_gate.enable_q;
+        endcase
+        default: `LUL_GATE_ENTRY = !`LUL_GATE_ENTRY;
       endcase
       $display("NOTE    [hook cycle %0d] upset gate latch %0d of copy %0d", cycle,
                vif.fault_index[ch], vif.fault_copy[ch]);
