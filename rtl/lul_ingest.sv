@@ -217,6 +217,11 @@ module lul_ingest #(
   crossing_t open_track;
   crossing_t open_now;
 
+  // The compares of the close take the stopped span and the phase apart,
+  // so the tracked span adds no subtraction to the close path.
+  logic span_back;
+
+  assign span_back   = track_q && phase_q;
   assign span_track  = span_q - crossing_t'(phase_q);
   assign open_behind = counter_q - span_track;
   assign open_track  = (counter_q < span_track) ? open_behind + orbit : open_behind;
@@ -418,7 +423,7 @@ module lul_ingest #(
   end
 
   assign min_hits = (config_i.min_hits == '0) ? hit_count_t'(1) : config_i.min_hits;
-  assign due = (span_now >= crossing_t'(window));
+  assign due = span_back ? (span_q > crossing_t'(window)) : (span_q >= crossing_t'(window));
   assign drop_event = !config_i.enable || (hit_count < min_hits);
 
   // A close waits while any FIFO still drains a flush, because the drained
@@ -436,7 +441,8 @@ module lul_ingest #(
   // N is closed without an event once the counter is within 8 crossings of
   // lapping it, so the span stays below ORBIT - 8 and hits of the next orbit
   // never alias onto a pending crossing.
-  assign lap             = (span_now >= lap_distance) && !close && !(|draining) && !flush;
+  assign lap             = (span_back ? (span_q > lap_distance) : (span_q >= lap_distance)) &&
+                           !close && !(|draining) && !flush;
   assign events_o.lapped = lap;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,
