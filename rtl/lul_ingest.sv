@@ -205,6 +205,10 @@ module lul_ingest #(
   // The bit is cleared by the first cycle that leaves this pattern, and the
   // registers take the values that they would have held. A hit at the ports
   // clears it one cycle ahead, so that the layers never see the frozen N.
+  // The bit is only set with a span below 8, so N and its successor are
+  // formed by subtracting a small lag from the counter, side by side.
+  typedef logic [3:0] lag_t;
+
   logic      track_q;
   logic      track_d;
   logic      quiet;
@@ -212,21 +216,30 @@ module lul_ingest #(
   crossing_t span_q;
   crossing_t span_track;
   crossing_t span_now;
+  lag_t      lag_stay;
+  lag_t      lag_move;
   crossing_t open_q;
-  crossing_t open_behind;
-  crossing_t open_track;
+  crossing_t open_stay;
+  crossing_t open_move;
   crossing_t open_now;
+
+  function automatic crossing_t behind(crossing_t counter, lag_t lag, crossing_t length);
+    return (counter < crossing_t'(lag)) ? counter + (length - crossing_t'(lag)) :
+                                          counter - crossing_t'(lag);
+  endfunction
 
   // The compares of the close take the stopped span and the phase apart,
   // so the tracked span adds no subtraction to the close path.
   logic span_back;
 
-  assign span_back   = track_q && phase_q;
-  assign span_track  = span_q - crossing_t'(phase_q);
-  assign open_behind = counter_q - span_track;
-  assign open_track  = (counter_q < span_track) ? open_behind + orbit : open_behind;
-  assign span_now    = track_q ? span_track : span_q;
-  assign open_now    = track_q ? open_track : open_q;
+  assign span_back  = track_q && phase_q;
+  assign span_track = span_q - crossing_t'(phase_q);
+  assign lag_stay   = lag_t'(span_track);
+  assign lag_move   = lag_stay - 1'b1;
+  assign open_stay  = behind(counter_q, lag_stay, orbit);
+  assign open_move  = behind(counter_q, lag_move, orbit);
+  assign span_now   = track_q ? span_track : span_q;
+  assign open_now   = track_q ? open_stay : open_q;
 
   // ==========================================================================
   // Closed pointer
@@ -237,7 +250,6 @@ module lul_ingest #(
   // register and its successor, which equal the tracked values whenever a
   // layer holds or receives a hit.
   crossing_t open_next;
-  crossing_t open_step;
   crossing_t open_d;
   logic      open_load;
   logic      counter_low;
@@ -246,8 +258,8 @@ module lul_ingest #(
   logic      closing;
 
   assign open_next   = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
-  assign open_step   = (flush || (open_now == orbit_last)) ? '0 : open_now + 1'b1;
-  assign open_d      = (flush || closing) ? open_step : open_now;
+  assign open_d      = flush ? '0 : !track_q ? (closing ? open_next : open_q) :
+                       closing ? open_move : open_stay;
   assign counter_low = (counter_q < open_q);
   assign closing     = close || lap;
 
@@ -320,7 +332,8 @@ module lul_ingest #(
   assign due_down = (span_down >= crossing_t'(window));
   assign lap_down = (span_down >= lap_distance);
   assign quiet    = !(|layer_valid_i) && !(|entry_valid) && !(|head_valid);
-  assign settled  = track_q ? (closing == !phase_q) : (!phase_q && closing && !due_down && !lap_down);
+  assign settled  = track_q ? (closing == !phase_q) :
+                    (!phase_q && closing && !due_down && !lap_down && (span_q < crossing_t'(8)));
   assign track_d  = quiet && !flush && settled;
 
   assign open_load = track_q ? !track_d : !track_d && (flush || closing);
