@@ -91,9 +91,10 @@ module lul_ingest #(
   // ==========================================================================
 
   // The orbit length in use is held so that a change restarts the counter
-  // with the old length still applied for that one cycle. The change is
-  // marked pending in the cycle it is committed and taken in the next, in
-  // step with the entry stage. The first cycle after reset takes the
+  // with the old length still applied for that one cycle. A committed length
+  // is held as the next one and marked pending, and the restart takes it a
+  // cycle later, in step with the entry stage. A second commit in that cycle
+  // is held the same way behind it. The first cycle after reset takes the
   // configured length directly without a restart. All of it is voted,
   // because an upset of the held length would restart the counter and flush
   // every FIFO.
@@ -101,6 +102,7 @@ module lul_ingest #(
     logic      pending;
     logic      started;
     crossing_t orbit;
+    crossing_t next;
   } orbit_state_t;
 
   orbit_state_t orbit_state_q;
@@ -113,19 +115,25 @@ module lul_ingest #(
   logic         restart;
 
   assign started       = orbit_state_q.started;
-  assign orbit_changed = (config_i.orbit_length != orbit_state_q.orbit);
   assign restart       = orbit_state_q.pending;
+  assign orbit_changed = restart ? (config_i.orbit_length != orbit_state_q.next) :
+                                   (config_i.orbit_length != orbit_state_q.orbit);
   assign orbit         = started ? orbit_state_q.orbit : config_i.orbit_length;
   assign orbit_last    = orbit - 1'b1;
 
   assign orbit_load    = !started || restart || orbit_changed;
-  assign orbit_state_d = (!started || restart) ?
-      orbit_state_t'{pending: 1'b0, started: 1'b1, orbit: config_i.orbit_length} :
-      orbit_state_t'{pending: 1'b1, started: 1'b1, orbit: orbit_state_q.orbit};
+
+  always_comb begin
+    orbit_state_d.pending = started && orbit_changed;
+    orbit_state_d.started = 1'b1;
+    orbit_state_d.orbit   = !started ? config_i.orbit_length :
+                            restart ? orbit_state_q.next : orbit_state_q.orbit;
+    orbit_state_d.next    = config_i.orbit_length;
+  end
 
   lul_tmr_reg #(
       .T         (orbit_state_t),
-      .ResetValue({2'b00, crossing_t'(lul_pkg::DefaultOrbit)}),
+      .ResetValue({2'b00, crossing_t'(lul_pkg::DefaultOrbit), crossing_t'(lul_pkg::DefaultOrbit)}),
       .CopyClocks(1'b1)
   ) u_orbit (
       .clk_i     (clk_i),
@@ -197,6 +205,10 @@ module lul_ingest #(
   // The bit is cleared by the first cycle that leaves this pattern, and the
   // registers take the values that they would have held. A hit at the ports
   // clears it one cycle ahead, so that the layers never see the frozen N.
+  // The bit is only set with a span below 8, so N and its successor are
+  // formed by subtracting a small lag from the counter, side by side.
+  typedef logic [3:0] lag_t;
+
   logic      track_q;
   logic      track_d;
   logic      quiet;
@@ -204,16 +216,30 @@ module lul_ingest #(
   crossing_t span_q;
   crossing_t span_track;
   crossing_t span_now;
+  lag_t      lag_stay;
+  lag_t      lag_move;
   crossing_t open_q;
-  crossing_t open_behind;
-  crossing_t open_track;
+  crossing_t open_stay;
+  crossing_t open_move;
   crossing_t open_now;
 
-  assign span_track  = span_q - crossing_t'(phase_q);
-  assign open_behind = counter_q - span_track;
-  assign open_track  = (counter_q < span_track) ? open_behind + orbit : open_behind;
-  assign span_now    = track_q ? span_track : span_q;
-  assign open_now    = track_q ? open_track : open_q;
+  function automatic crossing_t behind(crossing_t counter, lag_t lag, crossing_t length);
+    return (counter < crossing_t'(lag)) ? counter + (length - crossing_t'(lag)) :
+                                          counter - crossing_t'(lag);
+  endfunction
+
+  // The compares of the close take the stopped span and the phase apart,
+  // so the tracked span adds no subtraction to the close path.
+  logic span_back;
+
+  assign span_back  = track_q && phase_q;
+  assign span_track = span_q - crossing_t'(phase_q);
+  assign lag_stay   = lag_t'(span_track);
+  assign lag_move   = lag_stay - 1'b1;
+  assign open_stay  = behind(counter_q, lag_stay, orbit);
+  assign open_move  = behind(counter_q, lag_move, orbit);
+  assign span_now   = track_q ? span_track : span_q;
+  assign open_now   = track_q ? open_stay : open_q;
 
   // ==========================================================================
   // Closed pointer
@@ -224,7 +250,6 @@ module lul_ingest #(
   // register and its successor, which equal the tracked values whenever a
   // layer holds or receives a hit.
   crossing_t open_next;
-  crossing_t open_step;
   crossing_t open_d;
   logic      open_load;
   logic      counter_low;
@@ -233,8 +258,8 @@ module lul_ingest #(
   logic      closing;
 
   assign open_next   = (flush || (open_q == orbit_last)) ? '0 : open_q + 1'b1;
-  assign open_step   = (flush || (open_now == orbit_last)) ? '0 : open_now + 1'b1;
-  assign open_d      = (flush || closing) ? open_step : open_now;
+  assign open_d      = flush ? '0 : !track_q ? (closing ? open_next : open_q) :
+                       closing ? open_move : open_stay;
   assign counter_low = (counter_q < open_q);
   assign closing     = close || lap;
 
@@ -307,7 +332,8 @@ module lul_ingest #(
   assign due_down = (span_down >= crossing_t'(window));
   assign lap_down = (span_down >= lap_distance);
   assign quiet    = !(|layer_valid_i) && !(|entry_valid) && !(|head_valid);
-  assign settled  = track_q ? (closing == !phase_q) : (!phase_q && closing && !due_down && !lap_down);
+  assign settled  = track_q ? (closing == !phase_q) :
+                    (!phase_q && closing && !due_down && !lap_down && (span_q < crossing_t'(8)));
   assign track_d  = quiet && !flush && settled;
 
   assign open_load = track_q ? !track_d : !track_d && (flush || closing);
@@ -410,7 +436,7 @@ module lul_ingest #(
   end
 
   assign min_hits = (config_i.min_hits == '0) ? hit_count_t'(1) : config_i.min_hits;
-  assign due = (span_now >= crossing_t'(window));
+  assign due = span_back ? (span_q > crossing_t'(window)) : (span_q >= crossing_t'(window));
   assign drop_event = !config_i.enable || (hit_count < min_hits);
 
   // A close waits while any FIFO still drains a flush, because the drained
@@ -428,7 +454,8 @@ module lul_ingest #(
   // N is closed without an event once the counter is within 8 crossings of
   // lapping it, so the span stays below ORBIT - 8 and hits of the next orbit
   // never alias onto a pending crossing.
-  assign lap             = (span_now >= lap_distance) && !close && !(|draining) && !flush;
+  assign lap             = (span_back ? (span_q > lap_distance) : (span_q >= lap_distance)) &&
+                           !close && !(|draining) && !flush;
   assign events_o.lapped = lap;
 
   assign loss_o        = |{events_o.late, events_o.order, events_o.overflow, events_o.discard,

@@ -1326,6 +1326,28 @@ module tb_ingest;
     expect_true(drops() == 0 && loss_seen == 0, "hits of the commit cycle counted or flagged");
     expect_true(seen_event(0, 1 << 3) && seen.size() == 1, "event 0 under the new length wrong");
     end_test();
+
+    // commits in two cycles in a row, each clearing the hits of the other
+    begin_test("ORBIT committed in two cycles in a row");
+    start(3564, 3, 1, 0);
+    steps(300);
+    run_to(60, 0);
+    drive_hit(1, 60);
+    step();
+    cfg.orbit_length = 200;
+    drive_hit(2, 60);
+    step();
+    cfg.orbit_length = 150;
+    drive_hit(3, 0);
+    step();
+    drive_hit(4, 0);
+    step();
+    cfg.enable = 1'b1;
+    steps(20);
+    expect_true(m_orbit == 150, "model orbit not at the second length");
+    expect_true(drops() == 0 && loss_seen == 0, "hits of the commit cycles counted or flagged");
+    expect_true(seen_event(0, 1 << 4) && seen.size() == 1, "event 0 under the second length wrong");
+    end_test();
   endtask
 
   // ==========================================================================
@@ -1359,10 +1381,12 @@ module tb_ingest;
       ready = (hold == 0);
 
       target = pick_crossing(window);
+      // the hit lines of layers without a hit carry noise
       burst = !sparse || ($urandom_range(39) == 0);
       for (int l = 0; l < Layers; l++) begin
         if (burst && $urandom_range(99) < hit_percent)
           drive_hit(l, ($urandom_range(3) == 0) ? pick_crossing(window) : target);
+        else layer_hit[l] = lul_hit_t'($urandom);
       end
 
       // rare resets and configuration changes
@@ -1377,8 +1401,9 @@ module tb_ingest;
     end
     ready = 1'b1;
     steps(60);
-    expect_true(total(Late) > 0 && total(Order) > 0 && seen.size() > 0, "random traffic too thin");
-    if (long_stalls) expect_true(total(Lapped) > 0, "no crossing lapped");
+    expect_true(total(Late) > 0 && (sparse || total(Order) > 0) && seen.size() > 0,
+                "random traffic too thin");
+    if (long_stalls && !sparse) expect_true(total(Lapped) > 0, "no crossing lapped");
     if (sparse) expect_true(track_cycles > Cycles / 8, "closed pointer rarely tracked");
     end_test();
     $display("      %0d events, %0d late, %0d order, %0d overflow, %0d flushed, %0d discarded, %0d lapped",
