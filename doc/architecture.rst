@@ -297,10 +297,18 @@ step of every road waits one cycle more for this, while later records are
 fetched during the step before. The read tags of both stages are held in
 ``lul_tmr_reg``.
 
-The record register (13 flops) loads only on a read and is left without a gate
-of its own, because a gate there put the candidate load path (waiting list to
-the slot's pending mask) 0.91 ns past the clock in synthesis. The slot state,
-headers and records are ``lul_tmr_reg`` instances on the free clock.
+The record register (13 flops) sits behind ``u_clock_gate_record``, which opens on
+the voted read tag of the cycle before. The enable is a register, so the
+candidate load path (waiting list to the slot's pending mask) stays off it. The
+slot state, headers and records are ``lul_tmr_reg`` instances.
+
+A retire on show stays until the output stage takes it, and a taken retire
+passes the turn to the other slot. A slot that is reloaded in its retire cycle
+with a candidate whose header fails its check retires again at once, and the
+turn keeps it from holding back the other slot's finished road. With both slots
+busy, a finished road therefore waits for at most one cycle in which the output
+stage is ready. The bound is proved for both builds (``sequencer_retire`` in the
+test plan).
 
 3. Engine
 =========
@@ -428,15 +436,18 @@ Every entry keeps its write condition as a hold multiplexer, so an extra edge
 from an upset gate latch reloads the entry with its own value and never with the
 result of another unit or slot. An extra edge of the buffer gate reaches only
 entries written in that cycle, and they load the same result again at the clock
-edge. The written and parameter-error flags of a slot have one gate
-(``u_clock_gate_flags``), opened by any result or road start of the slot, any
-commit cycle, or reset. The gate enable leaves out the generation compare of the
-verdict, which lies on the path from the commit register to the slot state. The
-assertion ``flags_gate_open_on_load`` checks that the gate is open whenever the
-flags load.
+edge. The written and parameter-error flags of a slot are held in one
+``lul_tmr_reg`` (``g_slot_flags[s].u_flags``), whose copies each have a gate of
+their own. It loads on any result or road start of the slot and on any commit
+cycle. This enable leaves out the generation compare of the verdict, which lies
+on the path from the commit register to the slot state, and a load that the
+compare refuses writes the voted flags back. The assertion
+``flags_loaded_on_touch`` checks that the flags load whenever they change. A lost
+edge of one copy's gate leaves one copy stale, and the vote hides it until the
+next load rewrites that copy.
 
-The enables of both gates come from the result valid and tag of one copy, from
-the voted commit register and from inputs. The entry write condition and the
+The enables of the buffer and entry gates come from the result valid and tag of
+one copy. The entry write condition and the
 written flag are formed from the same accepted result as the buffer gate enable,
 so an upset of the copy's result valid or tag can never clock an entry without
 setting its flag, or set a flag without its entry. It drops, repeats or
@@ -448,23 +459,42 @@ the end-cap build needs a second upset in the same step, because the third pass
 only follows a mismatch, and it ends in a double fault. An upset of the gate
 latches themselves gives extra edges only, which the hold multiplexers absorb.
 
-A repeated result is the one case that is not corrected. A valid flop of a
-copy's pipeline that flips to 1 in an idle cycle sends the last bundle through
-again with its held tag. A repeat of unit 0 to 6 rewrites its entry with the
-same value. A repeat of unit 7 of the last pass, or of a head, also triggers a
-commit cycle that no step owes. The sequencer takes the unexpected verdict as
-lost state and aborts the road with its flag, and ignores it if the slot runs no
-road, where the sequencer's assertion ``verdict_for_running_slot`` fires in
-simulation. No wrong word is written. A filter that drops a result whose tag
-equals the copy's last accepted tag was considered and not built. Its stored tag
-would itself be an unvoted register, and the tag of unit 6 differs from that of
-unit 7 in one bit, so its own upset could suppress the real commit of a step.
+A valid flop of a copy's pipeline that flips to 1 in an idle cycle sends the
+last bundle through again with its held tag. A repeat of unit 0 to 6 rewrites
+its entry with the same value. A repeat of unit 7 of the last pass, or of a head,
+also triggers a commit cycle that no step owes. Each slot of the sequencer
+reports in ``verdict_due_o`` the cycles in which a verdict is due, from its voted
+verdict timer, and the fault manager takes a commit cycle only when the slot it
+names has one due. Any other commit cycle is ignored and not counted. It clears
+no flags and commits nothing, and the slot reads a verdict only in a due cycle,
+so the road goes on. A due verdict that does not come still aborts the road as
+lost state.
 
 The fault manager's commit-cycle register is held in ``lul_tmr_reg``, because an
 upset of its head bit alone would leave a slot waiting for a head verdict that
-never comes. The result-written flags and the parameter-error flags are single
-flops. An upset of one of them is either overwritten by the next result or ends
-in a mismatch, a vote flagged as corrected or an aborted road with its flag.
+never comes.
+
+The fault manager, the sequencer and each slot of the sequencer take their
+clocks from root gates of their own on the free clock. A data root
+(``u_root_gate``, clock ``root_clk``) feeds the result-buffer gates of the fault
+manager and the record gate of the sequencer. The slots hold no register outside
+``lul_tmr_reg`` and have no data root. One root per TMR copy
+(``g_copy_root[k].u_copy_root_gate``) feeds copy k of every ``lul_tmr_reg`` of
+the unit. Every root opens directly on the refresh strobe and in reset, and on
+the terms of the following table. A term known a cycle ahead is registered in
+three wake flops (``wake_q``) on the free clock. Copy root k takes flop k and the
+data root their vote, so one upset reaches one copy only.
+
+======================  =====================================  ================================
+Unit                    Opened directly by                     Registered wake term
+======================  =====================================  ================================
+``lul_fault_manager``   a result of either copy, a road start  a commit cycle in the next cycle
+``lul_sequencer``       a waiting candidate                    a slot busy or a candidate taken
+``lul_sequencer_slot``  a load of the slot                     the slot busy or loaded
+======================  =====================================  ================================
+
+The assertion ``copy_roots_open_on_load`` of each unit checks that the voted wake
+term or a direct term is high whenever a ``lul_tmr_reg`` of the unit loads.
 
 The end-cap build cannot outvote a fault that is not moved by the rotation, such as
 one in the activation unit or the final un-rotation multiplexer. Such a fault gives
@@ -572,8 +602,7 @@ Some registers carry no protection, because an upset there is rare and its
 effect bounded, or ends in a flag: the road builder's per-road hit counters,
 shift registers and write-out window bounds, the crossing of the newest hit of
 each layer, the register file's staged bytes, counters and status, the I2C
-target, the result-written flags of the fault manager, and the port and CRC
-registers of the parameter store. They are drawn in the upset campaign like
+target, and the port and CRC registers of the parameter store. They are drawn in the upset campaign like
 every other flop.
 
 5. Slow control

@@ -344,6 +344,12 @@ CORRECTED_FIRST or CORRECTED_SECOND. Otherwise the step is a double fault. It is
 never voted and is counted in DOUBLE_FAULT, and the road is aborted with
 uncorrectable set and score and decision zero. The head follows the same rules.
 
+The results of a step, a head or a third pass are compared only in the cycle in
+which the schedule of the road expects them. A result that a datapath copy
+delivers outside that schedule, such as its last result repeated after an upset
+of a valid flop, starts no compare. It is ignored, counted in no register and
+never aborts a road.
+
 The configuration error is raised while a road-table entry or one of the
 configuration registers ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB
 fails its parity check, and it ends when every failing register has been written

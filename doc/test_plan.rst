@@ -565,6 +565,15 @@ about 7 minutes of CPU time.
      - abc pdr
      - unbounded
      - 93 s (1338 s), 228 s (3984 s)
+   * - ``sequencer_retire``, ``sequencer_retire_endcap``
+     - ``lul_sequencer`` with both slots loading in each build, the output
+       port stalled at will: a slot's retire is on the port whenever the
+       slot retires, and a finished road waits for at most W cycles in which
+       the port is ready (``p_retire_wait``). The properties of
+       ``sequencer_port`` hold here too.
+     - abc pdr
+     - unbounded
+     - 101 s (223 s), 117 s (496 s)
 
 4.3 Retire bound of the sequencer
 ---------------------------------
@@ -588,23 +597,23 @@ end-cap build).
   first compare and the vote each come D cycles after their chunk. A chunk
   issued ahead and squashed is cut at the verdict and adds nothing. Head
   chunks are one cycle long, so the head takes less than a step.
-- W = 17. With the port ready, a retire on show is taken in its cycle. A
-  finished slot waits only while the other slot's retire is on show, and
-  that slot stays on show for consecutive cycles only when it is reloaded
-  at its retire with a candidate whose header fails parity, which retires at
-  once. With both slots holding a road the pool has at most 14 waiting
-  candidates, and the road builder adds at most one every 8 cycles, so at
-  most 17 such retires follow each other.
+- W = 1. With the port ready, a retire on show is taken in its cycle, and a
+  taken retire passes the turn to the other slot. A finished slot therefore
+  waits only for the one cycle in which the other slot's retire is taken,
+  even when that slot is reloaded at its retire with a candidate whose
+  header fails parity and retires again at once.
 - A road commits at most S steps and one head. Each commit comes within B of
   the previous one or of the load, and the road leaves at most W + 1 cycles
   after its head commit. An aborted road leaves at most B + W + 1 cycles
   after its last commit, which is no later.
 
-``sequencer_bound`` proves the commit and retire terms with these B and W
-for a lone road in each build. The step count (at most S step commits, each
-for a set bit of the mask and each layer once) is checked in simulation only,
-because its proof is undecided (section 4.7). With both slots loaded every
-term is checked in simulation only (section 4.5).
+B and W are defined once, in ``dv/formal/lul_sequencer_bound_pkg.sv``, which
+the harness and the bind file import. ``sequencer_bound`` proves the commit and
+retire terms with these B and W for a lone road in each build, and
+``sequencer_retire`` proves W with both slots loading. The step count (at most
+S step commits, each for a set bit of the mask and each layer once) is checked
+in simulation only, because its proof is undecided (section 4.7). With both
+slots loaded, B is checked in simulation only (section 4.5).
 
 4.4 Abstractions
 ----------------
@@ -641,14 +650,17 @@ the proofs still hold for the RTL.
        rewrites the one use in the decoder into the equivalent mask test on
        a copy in the proof folder.
    * - Fault manager inputs
-     - Results, slot generations and road starts are free. The properties
+     - Results, slot generations, road starts and due verdicts are free. The properties
        concern the buffers of the commit slot and the committed state, and
        do not depend on the datapath order.
    * - Datapath and fault manager of the sequencer
      - A verdict comes 5 cycles after the last issue cycle of a closing pass
        (pass 0 in the barrel build, pass 1 in the end-cap build, or a third
        pass), for that slot and with that head bit, when the slot still has
-       the generation of that issue. A free input drops a due verdict.
+       the generation of that issue. A free input drops a due verdict, and
+       another gives a verdict for a free slot in a cycle in which none is
+       due, as a repeated result would. ``verdict_due_o`` must name exactly
+       the due verdicts.
        Mismatch, parameter error, score and decision are free, and the
        corrected flag only follows a third pass without mismatch. A
        mismatch after a first compare therefore asks for a third pass and a
@@ -765,9 +777,10 @@ more than 6 minutes of CPU time (100 minutes of clock time). The lone road
 closes in 93 s, so the interleaving of the two slots is what keeps this run
 open. The step count of a lone road in the barrel build (``make
 formal-sequencer_layers``) had no result after 13.5 minutes of CPU time (97
-minutes of clock time). Interleaved roads, the retire wait W and the step
+minutes of clock time). The step bound of interleaved roads and the step
 count are therefore covered by the argument of section 4.3 and the
-simulation check alone.
+simulation check alone. The retire wait W is proved with both slots loading
+(``sequencer_retire``).
 
 The candidate pool is proved at 8 entries, because at 4 entries
 ``lul_candidate_queue.sv`` does not elaborate (the waiting-list tail is

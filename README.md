@@ -151,7 +151,7 @@ manager, the MAC trees and the parameter store's scrubber.
 | Energy per road and idle power, routed netlist with its clock tree and wires, typical corner (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
 | Top-level tests, both builds, event-driven simulator | 147 listed, 147 passed (one of them listed as known) | | | `make tests` |
 | Line and branch coverage of `rtl/`, partial run (18 barrel and 16 end-cap top-level tests, six unit tests) | 99.6%, 98.7%; 16 of 29 cover points | 99.6%, 98.7% | 90%, 90%, all points | `make coverage` (not completed) |
-| Formal proofs (unbounded) | 10 of 10 pass (the sequencer bound for a lone road) | | all | `make formal` |
+| Formal proofs (unbounded) | 12 of 12 pass (the sequencer's step bound for a lone road) | | all | `make formal` |
 | Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
 | Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
 | Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 98.60% (known miss), 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
@@ -203,26 +203,11 @@ manager, the MAC trees and the parameter store's scrubber.
   3,750 s. A parameter load by a
   testbench hook for the tests that are not about I2C would cut it most and is
   not built.
-- The sequencer's retire bound is proved unbounded for a lone road only. With
+- The sequencer's step bound is proved unbounded for a lone road only. With
   both slots loading, and for the number of steps per road, the proofs stayed
   undecided, and those bounds are checked by assertions in the engine unit test
-  alone. By reading, a slot reloaded in its retire cycle with a candidate that
-  fails its header parity is shown again at once and can hold back the other
-  slot's finished road, by up to 17 cycles.
-- The test `single_flop_gates` is known on the barrel build. Under Verilator the
-  third-pass result entries it watches do not change in 4 of 5 third passes, so
-  its lost gate edge is not applied there, while the event-driven simulator
-  passes. The cause was not found.
-- A lost edge of a slot's flag gate in the fault manager of the barrel build
-  aborts the road as uncorrectable and counts DOUBLE_FAULT (4 of 5 cases of
-  `single_flop_gates`), where the end-cap build corrects it. The interface
-  allows the abort, but a single upset then costs the road.
-- A valid flop of one datapath copy that flips to 1 in an idle cycle repeats
-  the copy's last result. After unit 7 of a step or after a head this opens a
-  commit cycle that no step owes, and the sequencer aborts the road with its
-  flag instead of correcting it (architecture, section 3.3). No test drives
-  this case. The sequencer's record register is not gated, because its gate
-  broke timing.
+  alone. The retire wait of a finished road (one ready cycle) is proved with
+  both slots loading.
 - The short upset campaign (500 per build, `make upsets-short`) of this tree
   ends at 98.60% correct on the barrel build, below the 99% of the
   requirements, with no silent wrong word. Of the 7 upsets that did not end
