@@ -30,9 +30,18 @@ module lul_candidate_queue
   localparam int unsigned Entries = Cfg.queue_depth;
   localparam int unsigned WordWidth = $clog2(RecordWords);
   localparam int unsigned AddrWidth = EntryWidth + WordWidth;
+  localparam int unsigned HeaderBits = $bits(lul_header_t);
+  localparam int unsigned HeaderCheckBits = CodeBits - DataBits;
+  localparam int unsigned HeaderPadBits = DataBits - HeaderBits;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [Entries-1:0] entry_mask_t;
+
+  // header in a shortened (72,64) code, check bits above the header
+  typedef struct packed {
+    logic [HeaderCheckBits-1:0] check;
+    lul_header_t                data;
+  } header_code_t;
 
   // candidate being written
   typedef struct packed {
@@ -87,13 +96,67 @@ module lul_candidate_queue
   logic                                  records_clk;
   logic                                  header_clk;
 
-  lul_header_t                           header_q      [Entries];
+  logic                                  root_clk;
+  logic         [                   2:0] copy_root_clk;
+  (* keep *) logic [2:0]                 wake_q;
+  logic                                  wake_d;
+  logic                                  wake_voted;
+
+  header_code_t                          header_q      [Entries];
+  header_code_t                          header_write;
+  header_code_t                          header_read;
+  // the data bits of the code and the pad bits of the decoded word are
+  // left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [          CodeBits-1:0] header_encoded;
+  logic         [          DataBits-1:0] header_decoded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lul_header_t                           header_corrected;
+  logic                                  header_double;
+
   waiting_t                              waiting_q;
   waiting_t                              waiting_d;
   logic                                  waiting_pop;
   logic                                  waiting_update;
   entry_t                                waiting_head;
   logic                                  waiting_empty;
+
+  // ==========================================================================
+  // Root gates
+  // ==========================================================================
+
+  // The pool has work while an entry is busy, because a pop, a record read
+  // and a release all name a busy entry. The busy flag of the next cycle is
+  // registered on the free clock once per copy, and the copies are kept apart
+  // so that one upset reaches the root of one copy only. A first word arrives
+  // without warning and opens the roots directly.
+  assign wake_d = (busy_d != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= {3{wake_d}};
+    end
+  end
+
+  assign wake_voted = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (wake_voted || cand_write_i.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (wake_q[k] || cand_write_i.valid || refresh_i || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
 
   // ==========================================================================
   // Allocation
@@ -118,14 +181,16 @@ module lul_candidate_queue
 
   lul_tmr_reg #(
       .T         (entry_mask_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_busy (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (busy_load),
-      .refresh_i(refresh_i),
-      .d_i      (busy_d),
-      .q_o      (busy_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (busy_load),
+      .refresh_i (refresh_i),
+      .d_i       (busy_d),
+      .q_o       (busy_q)
   );
 
   // words of a dropped candidate find fill_q inactive and are ignored
@@ -143,14 +208,16 @@ module lul_candidate_queue
 
   lul_tmr_reg #(
       .T         (fill_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_fill (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (fill_load),
-      .refresh_i(refresh_i),
-      .d_i      (fill_d),
-      .q_o      (fill_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (fill_load),
+      .refresh_i (refresh_i),
+      .d_i       (fill_d),
+      .q_o       (fill_q)
   );
 
   // ==========================================================================
@@ -161,7 +228,7 @@ module lul_candidate_queue
   assign write_entry = cand_write_i.first ? alloc_entry : fill_q.entry;
 
   lul_clock_gate u_clock_gate_records (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (word_write || record_read_i.valid),
       .test_enable_i(1'b0),
       .clk_o        (records_clk)
@@ -188,14 +255,24 @@ module lul_candidate_queue
   // multiplexer, so an extra edge from an upset latch rewrites every header
   // with its own value.
   lul_clock_gate u_clock_gate_header (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (accept),
       .test_enable_i(1'b0),
       .clk_o        (header_clk)
   );
 
+  // header code
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_header_enc (
+      .data_i(DataBits'(cand_write_i.header)),
+      .code_o(header_encoded)
+  );
+
+  assign header_write = '{check: header_encoded[CodeBits-1:DataBits], data: cand_write_i.header};
+
   always_ff @(posedge header_clk) begin
-    if (accept) header_q[fill_q.entry] <= cand_write_i.header;
+    if (accept) header_q[fill_q.entry] <= header_write;
   end
 
   assign waiting_empty = (waiting_q.count == '0);
@@ -219,21 +296,49 @@ module lul_candidate_queue
 
   lul_tmr_reg #(
       .T         (waiting_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_waiting (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (waiting_update),
-      .refresh_i(refresh_i),
-      .d_i      (waiting_d),
-      .q_o      (waiting_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (waiting_update),
+      .refresh_i (refresh_i),
+      .d_i       (waiting_d),
+      .q_o       (waiting_q)
   );
+
+  // header decode at the head
+  assign header_read = header_q[waiting_head];
+
+  lul_secded_dec #(
+      .DataWidth(DataBits)
+  ) u_header_dec (
+      .code_i  ({header_read.check, HeaderPadBits'(0), header_read.data}),
+      .data_o  (header_decoded),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .single_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .double_o(header_double)
+  );
+
+  // A double error leaves the stored bits as they are and makes the parity
+  // wrong over them, so the sequencer aborts the road with the input error
+  // as it did before the code. The parity is formed from the stored bits,
+  // beside the syndrome rather than behind the decoder.
+  always_comb begin
+    header_corrected = lul_header_t'(header_decoded[HeaderBits-1:0]);
+    if (header_double) begin
+      header_corrected        = header_read.data;
+      header_corrected.parity = !(^header_read.data[HeaderBits-2:0]);
+    end
+  end
 
   // Zero the head while the list is empty so no unwritten header leaves the
   // block.
   assign head_o.valid  = !waiting_empty;
   assign head_o.entry  = waiting_empty ? '0 : waiting_head;
-  assign head_o.header = waiting_empty ? '0 : header_q[waiting_head];
+  assign head_o.header = waiting_empty ? '0 : header_corrected;
 
   // ==========================================================================
   // Status
@@ -248,8 +353,17 @@ module lul_candidate_queue
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   localparam logic [WordWidth-1:0] LastWord = WordWidth'(RecordWords - 1);
+
+  lul_header_t written_header_q[Entries];
+
+  // headers as written, beside their code words
+  always_ff @(posedge clk_i) begin
+    if (accept) written_header_q[fill_q.entry] <= cand_write_i.header;
+  end
 
   entry_mask_t                 waiting_set_q;
   entry_mask_t                 outstanding_q;
@@ -394,7 +508,28 @@ module lul_candidate_queue
                              (cand_write_i.first == (cand_write_i.word == '0)) &&
                              (cand_write_i.last == (cand_write_i.word == LastWord)))
   else $error("lul_candidate_queue: candidate words out of order");
+
+  // A header read with at most one flipped bit is the header written.
+  a_header_corrected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_o.valid && !header_double |-> head_o.header == written_header_q[head_o.entry])
+  else $error("lul_candidate_queue: header of entry %0d read as %h, written as %h",
+              head_o.entry, head_o.header, written_header_q[head_o.entry]);
+
+  a_header_double :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_o.valid && header_double |-> ^head_o.header)
+  else $error("lul_candidate_queue: header of entry %0d with a double error passes its parity",
+              head_o.entry);
+
+  // Every load behind the roots falls in a cycle in which they are open.
+  a_root_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_load || fill_load || waiting_update || word_write || record_read_i.valid |->
+      wake_voted || cand_write_i.valid)
+  else $error("lul_candidate_queue: a load while the roots are closed");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -40,6 +40,14 @@ module lul_road_builder
   localparam int unsigned HeldMaskBits = (RecordWords - 1) * RecordsPerWord;
   localparam logic [WordWidth-1:0] LastWord = WordWidth'(RecordWords - 1);
 
+  // event buffer codes: a (39,32) code per hit, a (72,64) code over the
+  // crossing and the mask, both shortened
+  localparam int unsigned HitBits = $bits(lul_event_hit_t);
+  localparam int unsigned HitDataBits = 32;
+  localparam int unsigned HitCheckBits = HitCodeBits - HitDataBits;
+  localparam int unsigned TagBits = CrossingWidth + Layers;
+  localparam int unsigned TagCheckBits = CodeBits - DataBits;
+
   typedef logic signed [PositionWidth-1:0] position_t;
   typedef logic signed [BoundWidth-1:0] bound_t;
   typedef logic [WordWidth-1:0] word_t;
@@ -49,6 +57,15 @@ module lul_road_builder
   typedef logic [RecordsPerWord-1:0][StrawWidth-1:0] group_straw_t;
   typedef lul_event_hit_t [RecordsPerWord-1:0] hit_group_t;
   typedef position_t [RecordsPerWord-1:0] group_position_t;
+  typedef logic [HitCheckBits-1:0] hit_check_t;
+  typedef hit_check_t [RecordsPerWord-1:0] group_check_t;
+
+  // The data bits keep the layout of the event, with the check bits above.
+  typedef struct packed {
+    logic [Layers-1:0][HitCheckBits-1:0] hit_check;
+    logic [TagCheckBits-1:0]             tag_check;
+    event_t                              data;
+  } event_code_t;
 
   typedef enum logic [1:0] {
     BufferFree = 2'd0,
@@ -198,7 +215,7 @@ module lul_road_builder
   endfunction
 
   // The record parity is carried over from the hit parity, not regenerated,
-  // so an upset in the buffer after the scan still fails downstream checks.
+  // so an upset of the read registers still fails downstream checks.
   function automatic lul_record_t record_of(lul_event_hit_t hit);
     lul_record_t record;
     record.parity = hit.parity ^ (^hit.straw);
@@ -208,12 +225,24 @@ module lul_road_builder
     return record;
   endfunction
 
+  function automatic lul_event_hit_t poisoned_hit(lul_event_hit_t hit);
+    lul_event_hit_t poisoned;
+    poisoned        = hit;
+    poisoned.parity = !(^hit[HitBits-2:0]);
+    return poisoned;
+  endfunction
+
   // ==========================================================================
   // Signals
   // ==========================================================================
 
   logic                         data_clk;
   logic                         data_enable;
+  logic                         root_clk;
+  logic         [          2:0] copy_root_clk;
+  (* keep *) logic [2:0]        wake_q;
+  logic                         wake_d;
+  logic                         wake_voted;
 
   buffers_t                     buffers_q;
   buffers_t                     buffers_d;
@@ -222,9 +251,14 @@ module lul_road_builder
   logic                         fill;
   logic                         fill_buffer;
   logic                         buffer_update;
-  event_t                       event_q       [Buffers];
-  logic         [  Buffers-1:0] event_crossing_parity_q;
-  logic         [  Buffers-1:0] event_mask_parity_q;
+  event_code_t                  event_q       [Buffers];
+  event_code_t                  event_write;
+  // the data bits of the codes are taken from the event itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [     CodeBits-1:0] tag_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [CrossingWidth-1:0] event_crossing [Buffers];
+  logic         [   Layers-1:0] event_mask    [Buffers];
   logic         [  Buffers-1:0] header_error;
 
   lul_road_t                    road_table    [RoadCount];
@@ -241,6 +275,8 @@ module lul_road_builder
   logic                         scan_start;
   logic                         scan_buffer_next;
   hit_group_t                   fetch_hits;
+  hit_group_t                   fetch_stored;
+  group_check_t                 fetch_check;
   group_mask_t                  fetch_mask;
   group_straw_t                 fetch_straw;
   group_mask_t                  fetch_ht;
@@ -276,6 +312,8 @@ module lul_road_builder
   logic                         write_finish;
   logic                         transfer;
   hit_group_t                   write_hits;
+  hit_group_t                   write_stored;
+  group_check_t                 write_check;
   lul_road_t                    write_entry;
 
   emit_t                        emit_q;
@@ -305,12 +343,51 @@ module lul_road_builder
   lul_header_t                  cand_header_q;
 
   // ==========================================================================
+  // Root gates
+  // ==========================================================================
+
+  // The builder has work while a buffer is not free, a word is being written
+  // out or the candidate port is still valid. That flag of the next cycle is
+  // registered on the free clock once per copy, and the copies are kept apart
+  // so that one upset reaches the root of one copy only. An offered event or
+  // table write arrives without warning and opens the roots directly.
+  assign wake_d = (buffers_d.first != BufferFree) || (buffers_d.second != BufferFree) ||
+                  write_q.active || emit_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= {3{wake_d}};
+    end
+  end
+
+  assign wake_voted = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (wake_voted || event_valid_i || road_write_i.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (wake_q[k] || event_valid_i || road_write_i.valid || refresh_i || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[k])
+    );
+  end
+
+  // ==========================================================================
   // Clock gate
   // ==========================================================================
 
-  // Tables, buffers and the pipeline data sit behind the coarse gate. The TMR
-  // registers take clk_i and gate each copy by itself, because a missed edge
-  // of a shared gate would drop a load in all three copies.
+  // Tables, buffers and the pipeline data sit behind the coarse gate, which
+  // sits behind the data root. The TMR registers take the copy roots and gate
+  // each copy by itself, because a missed edge of a shared gate would drop a
+  // load in all three copies.
   //
   // The enable is read from the inputs and the voted state alone. A stage that
   // is valid owns a buffer, and the emit stage runs one cycle past the
@@ -321,7 +398,7 @@ module lul_road_builder
                        emit_q.valid;
 
   lul_clock_gate u_clock_gate (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (data_enable),
       .test_enable_i(1'b0),
       .clk_o        (data_clk)
@@ -338,19 +415,58 @@ module lul_road_builder
   assign fill          = event_valid_i && event_ready_o;
   assign fill_buffer   = (buffer_state[0] != BufferFree);
 
-  // The crossing and the mask get a parity bit each at the fill, so an upset
-  // in the buffer is seen by the scan and by the write-out.
-  always_ff @(posedge data_clk) begin
-    if (fill) begin
-      event_q[fill_buffer]                 <= event_i;
-      event_crossing_parity_q[fill_buffer] <= ^event_i.crossing;
-      event_mask_parity_q[fill_buffer]     <= ^event_i.mask;
-    end
+  // Each hit, parity bit included, gets a code of its own, and the crossing
+  // and the mask share one. A hit that arrives with a wrong parity keeps it.
+  for (genvar l = 0; l < Layers; l++) begin : g_hit_enc
+    // verilator lint_off UNUSEDSIGNAL
+    logic [HitCodeBits-1:0] code;
+    // verilator lint_on UNUSEDSIGNAL
+
+    lul_secded_enc #(
+        .DataWidth(HitDataBits)
+    ) u_enc (
+        .data_i(HitDataBits'(event_i.hits[l])),
+        .code_o(code)
+    );
+
+    assign event_write.hit_check[l] = code[HitCodeBits-1:HitDataBits];
   end
 
-  for (genvar b = 0; b < Buffers; b++) begin : g_header_check
-    assign header_error[b] = (event_crossing_parity_q[b] ^ (^event_q[b].crossing)) ||
-                             (event_mask_parity_q[b] ^ (^event_q[b].mask));
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_tag_enc (
+      .data_i(DataBits'({event_i.crossing, event_i.mask})),
+      .code_o(tag_code)
+  );
+
+  assign event_write.tag_check = tag_code[CodeBits-1:DataBits];
+
+  assign event_write.data = event_i;
+
+  always_ff @(posedge data_clk) begin
+    if (fill) event_q[fill_buffer] <= event_write;
+  end
+
+  // The crossing and the mask of both buffers are decoded for the scan and
+  // the write-out. A double error fails the event header check.
+  for (genvar b = 0; b < Buffers; b++) begin : g_tag_dec
+    // verilator lint_off UNUSEDSIGNAL
+    logic [DataBits-1:0] data;
+    // verilator lint_on UNUSEDSIGNAL
+
+    lul_secded_dec #(
+        .DataWidth(DataBits)
+    ) u_dec (
+        .code_i  ({event_q[b].tag_check, (DataBits - TagBits)'(0), event_q[b].data.crossing,
+                   event_q[b].data.mask}),
+        .data_o  (data),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .single_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .double_o(header_error[b])
+    );
+
+    assign {event_crossing[b], event_mask[b]} = data[TagBits-1:0];
   end
 
   // buffer ownership
@@ -369,14 +485,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (buffers_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_buffers (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (buffer_update),
-      .refresh_i(refresh_i),
-      .d_i      (buffers_d),
-      .q_o      (buffers_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (buffer_update),
+      .refresh_i (refresh_i),
+      .d_i       (buffers_d),
+      .q_o       (buffers_q)
   );
 
   for (genvar b = 0; b < Buffers; b++) begin : g_waiting
@@ -442,18 +560,21 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (fetch_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_fetch (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (scan_start || fetch_q.active),
-      .refresh_i(refresh_i),
-      .d_i      (fetch_d),
-      .q_o      (fetch_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (scan_start || fetch_q.active),
+      .refresh_i (refresh_i),
+      .d_i       (fetch_d),
+      .q_o       (fetch_q)
   );
 
-  assign fetch_hits = event_q[fetch_q.buffer].hits[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
-  assign fetch_mask = event_q[fetch_q.buffer].mask[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
+  assign fetch_stored = event_q[fetch_q.buffer].data.hits[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
+  assign fetch_check  = event_q[fetch_q.buffer].hit_check[{fetch_q.cycle, 2'b00}+:RecordsPerWord];
+  assign fetch_mask   = event_mask[fetch_q.buffer][{fetch_q.cycle, 2'b00}+:RecordsPerWord];
 
   always_comb begin
     fetch_error = header_error[fetch_q.buffer];
@@ -476,14 +597,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (compare_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_compare (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (fetch_q.active || compare_valid_q),
-      .refresh_i(refresh_i),
-      .d_i      (compare_d),
-      .q_o      (compare_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (fetch_q.active || compare_valid_q),
+      .refresh_i (refresh_i),
+      .d_i       (compare_d),
+      .q_o       (compare_q)
   );
 
   assign {compare_valid_q, compare_cycle_q, compare_buffer_q, compare_error_q} = compare_q;
@@ -494,6 +617,50 @@ module lul_road_builder
       compare_ht_q    <= fetch_ht;
       compare_mask_q  <= fetch_mask;
     end
+  end
+
+  // ==========================================================================
+  // Hit decode
+  // ==========================================================================
+
+  // Four hits are decoded for the scan and four for the write-out. A hit with
+  // a double error leaves with its stored bits and a wrong parity, so the scan
+  // discards the event and a record written out fails its check downstream.
+  for (genvar k = 0; k < RecordsPerWord; k++) begin : g_hit_dec
+    // the pad bits of the decoded words are zero and left unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HitDataBits-1:0] fetch_data;
+    logic [HitDataBits-1:0] write_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                   fetch_double;
+    logic                   write_double;
+
+    lul_secded_dec #(
+        .DataWidth(HitDataBits)
+    ) u_fetch_dec (
+        .code_i  ({fetch_check[k], (HitDataBits - HitBits)'(0), fetch_stored[k]}),
+        .data_o  (fetch_data),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .single_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .double_o(fetch_double)
+    );
+
+    lul_secded_dec #(
+        .DataWidth(HitDataBits)
+    ) u_write_dec (
+        .code_i  ({write_check[k], (HitDataBits - HitBits)'(0), write_stored[k]}),
+        .data_o  (write_data),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .single_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .double_o(write_double)
+    );
+
+    assign fetch_hits[k] = fetch_double ? poisoned_hit(fetch_stored[k]) :
+                                          lul_event_hit_t'(fetch_data[HitBits-1:0]);
+    assign write_hits[k] = write_double ? poisoned_hit(write_stored[k]) :
+                                          lul_event_hit_t'(write_data[HitBits-1:0]);
   end
 
   // ==========================================================================
@@ -518,14 +685,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (scan_t),
-      .ResetValue(ScanReset)
+      .ResetValue(ScanReset),
+      .CopyClocks(1'b1)
   ) u_scan (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (compare_valid_q),
-      .refresh_i(refresh_i),
-      .d_i      (scan_d),
-      .q_o      (scan_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (compare_valid_q),
+      .refresh_i (refresh_i),
+      .d_i       (scan_d),
+      .q_o       (scan_q)
   );
 
   // Each road keeps slope x 4 x group in a register that steps with the
@@ -578,14 +747,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (tally_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_tally (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (compare_last || tally_q.valid),
-      .refresh_i(refresh_i),
-      .d_i      (tally_d),
-      .q_o      (tally_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (compare_last || tally_q.valid),
+      .refresh_i (refresh_i),
+      .d_i       (tally_d),
+      .q_o       (tally_q)
   );
 
   assign result_discard = result_q.valid && (result_q.error || !result_q.any);
@@ -613,14 +784,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (result_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_result (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (tally_q.valid || result_leave),
-      .refresh_i(refresh_i),
-      .d_i      (result_d),
-      .q_o      (result_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (tally_q.valid || result_leave),
+      .refresh_i (refresh_i),
+      .d_i       (result_d),
+      .q_o       (result_q)
   );
 
   // ==========================================================================
@@ -652,21 +825,24 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (write_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_write (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (transfer || write_q.active),
-      .refresh_i(refresh_i),
-      .d_i      (write_d),
-      .q_o      (write_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (transfer || write_q.active),
+      .refresh_i (refresh_i),
+      .d_i       (write_d),
+      .q_o       (write_q)
   );
 
   // Matched layers of the current road are recomputed four at a time, so the
   // scan counters are free for the other buffer. The road entry and the hit
   // group are registered here and used by the emit stage.
-  assign write_entry = road_table[write_q.road];
-  assign write_hits  = event_q[write_q.buffer].hits[{write_q.word, 2'b00}+:RecordsPerWord];
+  assign write_entry  = road_table[write_q.road];
+  assign write_stored = event_q[write_q.buffer].data.hits[{write_q.word, 2'b00}+:RecordsPerWord];
+  assign write_check  = event_q[write_q.buffer].hit_check[{write_q.word, 2'b00}+:RecordsPerWord];
 
   always_comb begin
     emit_d = '{
@@ -682,19 +858,21 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (emit_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_emit (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (write_q.active || emit_q.valid),
-      .refresh_i(refresh_i),
-      .d_i      (emit_d),
-      .q_o      (emit_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (write_q.active || emit_q.valid),
+      .refresh_i (refresh_i),
+      .d_i       (emit_d),
+      .q_o       (emit_q)
   );
 
   always_ff @(posedge data_clk) begin
     if (write_q.active) begin
-      emit_mask_q <= event_q[write_q.buffer].mask[{write_q.word, 2'b00}+:RecordsPerWord];
+      emit_mask_q <= event_mask[write_q.buffer][{write_q.word, 2'b00}+:RecordsPerWord];
       for (int k = 0; k < RecordsPerWord; k++) begin
         emit_straw_q[k]  <= write_hits[k].straw;
         emit_record_q[k] <= record_of(write_hits[k]);
@@ -704,13 +882,14 @@ module lul_road_builder
   end
 
   // The window of each of the four layers moves by 4 x slope a word. The
-  // road and crossing keep the parity of their source for the header.
+  // road and the corrected crossing get their parity as they are taken, so
+  // that an upset of these registers fails the header check.
   always_ff @(posedge data_clk) begin
     if (write_q.active && (write_q.word == '0)) begin
       emit_road_q            <= write_q.road;
       emit_road_parity_q     <= ^write_q.road;
-      emit_crossing_q        <= event_q[write_q.buffer].crossing;
-      emit_crossing_parity_q <= event_crossing_parity_q[write_q.buffer];
+      emit_crossing_q        <= event_crossing[write_q.buffer];
+      emit_crossing_parity_q <= ^event_crossing[write_q.buffer];
       emit_step_q            <= slope_of(write_entry.slope) <<< 2;
       for (int k = 0; k < RecordsPerWord; k++) begin
         emit_low_q[k] <= position_t'({lower_bound(write_entry.base, write_entry.half_width),
@@ -785,14 +964,16 @@ module lul_road_builder
 
   lul_tmr_reg #(
       .T         (cand_t),
-      .ResetValue('0)
+      .ResetValue('0),
+      .CopyClocks(1'b1)
   ) u_cand (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (emit_q.valid || cand_q.valid),
-      .refresh_i(refresh_i),
-      .d_i      (cand_d),
-      .q_o      (cand_q)
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (emit_q.valid || cand_q.valid),
+      .refresh_i (refresh_i),
+      .d_i       (cand_d),
+      .q_o       (cand_q)
   );
 
   always_ff @(posedge data_clk or negedge rst_ni) begin
@@ -832,11 +1013,31 @@ module lul_road_builder
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   road_write_t road_write_held_q;
   logic        road_write_waiting_q;
   word_t       cand_word_next_q;
   lul_road_t   scan_table_q         [Buffers][RoadCount];
+  event_t      written_event_q      [Buffers];
+  logic [RecordsPerWord-1:0] fetch_double;
+  logic [RecordsPerWord-1:0] write_double;
+  logic                      copy_load;
+
+  // events as written, beside their codes
+  always_ff @(posedge clk_i) begin
+    if (fill) written_event_q[fill_buffer] <= event_i;
+  end
+
+  for (genvar k = 0; k < RecordsPerWord; k++) begin : g_double
+    assign fetch_double[k] = g_hit_dec[k].fetch_double;
+    assign write_double[k] = g_hit_dec[k].write_double;
+  end
+
+  assign copy_load = buffer_update || scan_start || fetch_q.active || compare_valid_q ||
+                     tally_q.valid || result_leave || transfer || write_q.active || emit_q.valid ||
+                     cand_q.valid;
 
   // entries each buffer's scan used
   always_ff @(posedge clk_i) begin
@@ -947,7 +1148,54 @@ module lul_road_builder
       cand_q.valid && !cand_q.last |=> cand_q.valid)
   else $error("lul_road_builder: idle cycle inside a candidate");
 
+  // A buffered word read with at most one flipped bit is the word written.
+  a_tag_corrected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_q.active && !header_error[fetch_q.buffer] |->
+      event_crossing[fetch_q.buffer] == written_event_q[fetch_q.buffer].crossing &&
+      event_mask[fetch_q.buffer] == written_event_q[fetch_q.buffer].mask)
+  else $error("lul_road_builder: crossing or mask of buffer %0d read wrong", fetch_q.buffer);
+
+  // A hit with a double error never passes its parity.
+  a_fetch_double :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_q.active && ((fetch_double & fetch_mask) != '0) |-> fetch_error)
+  else $error("lul_road_builder: a double error in group %0d passes the scan", fetch_q.cycle);
+
+  for (genvar k = 0; k < RecordsPerWord; k++) begin : g_hit_check
+    logic [LayerWidth-1:0] fetch_layer;
+    logic [LayerWidth-1:0] write_layer;
+
+    assign fetch_layer = {fetch_q.cycle, 2'(k)};
+    assign write_layer = {write_q.word, 2'(k)};
+
+    a_fetch_corrected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fetch_q.active && written_event_q[fetch_q.buffer].mask[fetch_layer] &&
+        !fetch_double[k] |-> fetch_hits[k] == written_event_q[fetch_q.buffer].hits[fetch_layer])
+    else $error("lul_road_builder: hit of layer %0d read wrong for the scan", fetch_layer);
+
+    a_write_corrected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_q.active && written_event_q[write_q.buffer].mask[write_layer] &&
+        !write_double[k] |-> write_hits[k] == written_event_q[write_q.buffer].hits[write_layer])
+    else $error("lul_road_builder: hit of layer %0d read wrong for the write-out", write_layer);
+
+    a_write_double :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_q.active && write_double[k] |-> ^write_hits[k])
+    else $error("lul_road_builder: hit of layer %0d with a double error passes its parity",
+                write_layer);
+  end
+
+  // Every load behind the roots falls in a cycle in which they are open.
+  a_root_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_enable || copy_load |-> wake_voted || event_valid_i || road_write_i.valid)
+  else $error("lul_road_builder: a load while the roots are closed");
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -221,6 +221,32 @@ module lul_candidate_queue_formal
   // Properties
   // ==========================================================================
 
+  // Stored headers are the code words of the tracked headers, check bits
+  // above the header.
+  localparam int unsigned HeaderBits = $bits(lul_header_t);
+
+  logic [CodeBits-1:0] encoded_a;
+  logic [CodeBits-1:0] encoded_b;
+  logic [CodeBits-DataBits+HeaderBits-1:0] code_a;
+  logic [CodeBits-DataBits+HeaderBits-1:0] code_b;
+
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_enc_a (
+      .data_i(DataBits'(header_a_q)),
+      .code_o(encoded_a)
+  );
+
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_enc_b (
+      .data_i(DataBits'(header_b_q)),
+      .code_o(encoded_b)
+  );
+
+  assign code_a = {encoded_a[CodeBits-1:DataBits], header_a_q};
+  assign code_b = {encoded_b[CodeBits-1:DataBits], header_b_q};
+
   // Busy entries are exactly the candidate being filled, the waiting ones
   // and the held ones, and no entry is in two of these sets.
   mask_t fill_mask;
@@ -254,9 +280,9 @@ module lul_candidate_queue_formal
       p_header_a : assert (!pop_a || head.header == header_a_q);
       p_header_b : assert (!pop_b || head.header == header_b_q);
       p_header_stored_a : assert (state_a_q != Waiting ||
-                                  u_dut.header_q[entry_a_q[IndexWidth-1:0]] == header_a_q);
+                                  u_dut.header_q[entry_a_q[IndexWidth-1:0]] == code_a);
       p_header_stored_b : assert (state_b_q != Waiting ||
-                                  u_dut.header_q[entry_b_q[IndexWidth-1:0]] == header_b_q);
+                                  u_dut.header_q[entry_b_q[IndexWidth-1:0]] == code_b);
       p_entry_b : assert (!pop_b || head.entry == entry_b_q);
       p_ahead_a : assert (state_a_q != Waiting || ahead_a_q < waiting_q);
       p_ahead_b : assert (state_b_q != Waiting || ahead_b_q < waiting_q);

@@ -19,7 +19,8 @@ module lul_candidate_queue_sva
     input release_t                  release_i,
     input logic                      overflow_o,
     input logic                      accepted_o,
-    input logic [OccupancyWidth-1:0] occupancy_o
+    input logic [OccupancyWidth-1:0] occupancy_o,
+    input logic                      header_double
 );
 
   localparam int unsigned Entries = Cfg.queue_depth;
@@ -66,9 +67,10 @@ module lul_candidate_queue_sva
   else $error("lul_candidate_queue_sva: head valid %0b with %0d waiting in %m", head_o.valid,
               model_count);
 
+  // A header with a double error is let through, it fails its parity.
   p_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_o.valid |-> head_o.header == model_head)
+      head_o.valid && !header_double |-> head_o.header == model_head)
   else $error("lul_candidate_queue_sva: head is not the oldest waiting candidate in %m");
 
   p_head_free :

@@ -254,6 +254,7 @@ module tb_road;
   // ==========================================================================
 
   int                            poisoned_road = -1;
+  int                            poisoned_entry = -1;
   logic             [CrossingWidth-1:0] poisoned_crossing;
   int                            poisoned_seen;
   int                            seen_event_parity;
@@ -345,7 +346,8 @@ module tb_road;
       check(!head.valid, "head valid with an empty waiting list");
     end else begin
       alloc = model_waiting[0];
-      check(head.valid && (head.entry == alloc) && (head.header == model_header[alloc]), $sformatf(
+      check(head.valid && (head.entry == alloc) &&
+            ((head.header == model_header[alloc]) || (int'(alloc) == poisoned_entry)), $sformatf(
             "head %0b/%0d/%h, expected entry %0d", head.valid, head.entry, head.header, alloc));
     end
     check_count("occupancy", int'(occupancy), count_busy());
@@ -849,20 +851,49 @@ module tb_road;
     committed_table[road] = value;
   endtask
 
-  // Flip one bit of the crossing or the mask of an event buffer.
-  task automatic flip_event(int buffer, bit in_mask, int bit_index);
-    lul_event_t value;
-    value = (buffer == 0) ? u_builder.event_q[0] : u_builder.event_q[1];
-    if (in_mask) value.mask[bit_index] = !value.mask[bit_index];
-    else value.crossing[bit_index] = !value.crossing[bit_index];
-    upset_value = 1024'(value);
+  // Flip bits of an event buffer. Its code word keeps the event in its low
+  // bits, so bit positions are those of lul_event_t. A second bit of -1 makes
+  // a single flip.
+  localparam int unsigned EventCodeBits = $bits(lul_event_t) + CodeBits - DataBits +
+                                          Layers * (HitCodeBits - 32);
+  localparam int unsigned HeaderCodeBits = $bits(lul_header_t) + CodeBits - DataBits;
+  localparam int unsigned MaskBase = Layers * $bits(lul_event_hit_t);
+  localparam int unsigned CrossingBase = MaskBase + Layers;
+
+  task automatic flip_event_bits(int buffer, int bit_a, int bit_b);
+    upset_value = (buffer == 0) ? 1024'(u_builder.event_q[0]) : 1024'(u_builder.event_q[1]);
+    upset_value[bit_a] = !upset_value[bit_a];
+    if (bit_b >= 0) upset_value[bit_b] = !upset_value[bit_b];
     if (buffer == 0) begin
-      force u_builder.event_q[0] = upset_value[$bits(lul_event_t)-1:0];
+      force u_builder.event_q[0] = upset_value[EventCodeBits-1:0];
       #1 release u_builder.event_q[0];
     end else begin
-      force u_builder.event_q[1] = upset_value[$bits(lul_event_t)-1:0];
+      force u_builder.event_q[1] = upset_value[EventCodeBits-1:0];
       #1 release u_builder.event_q[1];
     end
+  endtask
+
+  // Flip one or two bits of the crossing or the mask of an event buffer.
+  task automatic flip_event(int buffer, bit in_mask, int bit_a, int bit_b = -1);
+    int base;
+    base = in_mask ? MaskBase : CrossingBase;
+    flip_event_bits(buffer, base + bit_a, (bit_b >= 0) ? base + bit_b : -1);
+  endtask
+
+  // Flip one or two bits of the hit of a layer in an event buffer.
+  task automatic flip_hit(int buffer, int layer, int bit_a, int bit_b = -1);
+    int base;
+    base = layer * $bits(lul_event_hit_t);
+    flip_event_bits(buffer, base + bit_a, (bit_b >= 0) ? base + bit_b : -1);
+  endtask
+
+  // Flip one or two bits of the header code of pool entry 0.
+  task automatic flip_header(int bit_a, int bit_b = -1);
+    upset_value = 1024'(u_queue.header_q[0]);
+    upset_value[bit_a] = !upset_value[bit_a];
+    if (bit_b >= 0) upset_value[bit_b] = !upset_value[bit_b];
+    force u_queue.header_q[0] = upset_value[HeaderCodeBits-1:0];
+    #1 release u_queue.header_q[0];
   endtask
 
   // One copy of a TMR register is flipped only after a cycle without a load
@@ -920,26 +951,44 @@ module tb_road;
 
   // A gate latch is flipped while the clock is high and the latch holds, and
   // the latch takes its enable again when the clock falls. A flip from 0 gives
-  // an extra edge and a flip from 1 a short pulse.
+  // an extra edge and a flip from 1 a short pulse. A leaf gate behind a closed
+  // root sees no rising clock and stays transparent, so an upset there is
+  // overwritten at once. The simulator would keep the flipped value until
+  // the enable changes, so such a latch is left alone.
   int gate_flips;
   int gate_extra_edges;
+  int gate_transparent;
   bit gate_upsets_on;
 
 `define LUL_FLIP_GATE(path)                                                      \
   begin                                                                          \
     logic value;                                                                 \
     value = path.enable_q;                                                       \
-    gate_extra_edges += int'(!value);                                            \
-    force path.enable_q = !value;                                                \
-    #1 release path.enable_q;                                                    \
-    gate_flips++;                                                                \
+    if (path.clk_i) begin                                                        \
+      gate_extra_edges += int'(!value);                                          \
+      force path.enable_q = !value;                                              \
+      #1 release path.enable_q;                                                  \
+      gate_flips++;                                                              \
+    end else begin                                                               \
+      gate_transparent++;                                                        \
+    end                                                                          \
   end
+
+  localparam int unsigned GateTargets = 11;
 
   task automatic flip_gate(int target);
     case (target)
       0: `LUL_FLIP_GATE(u_builder.u_clock_gate)
       1: `LUL_FLIP_GATE(u_queue.u_clock_gate_header)
-      default: `LUL_FLIP_GATE(u_queue.u_clock_gate_records)
+      2: `LUL_FLIP_GATE(u_queue.u_clock_gate_records)
+      3: `LUL_FLIP_GATE(u_builder.u_root_gate)
+      4: `LUL_FLIP_GATE(u_builder.g_copy_root[0].u_copy_root_gate)
+      5: `LUL_FLIP_GATE(u_builder.g_copy_root[1].u_copy_root_gate)
+      6: `LUL_FLIP_GATE(u_builder.g_copy_root[2].u_copy_root_gate)
+      7: `LUL_FLIP_GATE(u_queue.u_root_gate)
+      8: `LUL_FLIP_GATE(u_queue.g_copy_root[0].u_copy_root_gate)
+      9: `LUL_FLIP_GATE(u_queue.g_copy_root[1].u_copy_root_gate)
+      default: `LUL_FLIP_GATE(u_queue.g_copy_root[2].u_copy_root_gate)
     endcase
   endtask
 
@@ -949,7 +998,7 @@ module tb_road;
       @(posedge clk);
       if (gate_upsets_on && ($urandom_range(0, 5) == 0)) begin
         #2;
-        flip_gate($urandom_range(0, 2));
+        flip_gate($urandom_range(0, GateTargets - 1));
       end
     end
   end
@@ -1097,9 +1146,10 @@ module tb_road;
     check(!road_error, "road error mid write-out repaired: road_error_o still high");
   endtask
 
-  // The crossing and mask of a buffered event carry parity. An upset found by
-  // the scan discards the event, one found by the write-out poisons the
-  // header parity of the candidates still to be written.
+  // The crossing and mask of a buffered event share a SECDED code. A single
+  // flip is corrected wherever it lands. A double flip found by the scan
+  // discards the event, one found by the write-out poisons the header parity
+  // of the candidates still to be written.
   task automatic test_event_header();
     lul_road_t  entries  [Roads];
     lul_event_t event_in;
@@ -1117,11 +1167,20 @@ module tb_road;
     event_in = empty_event();
     for (int l = 0; l < 12; l++) place_hit(event_in, l, 100, 1'b0);
 
-    // mask bit flipped during the scan
+    // one mask bit flipped during the scan, corrected
     baseline = seen_candidates;
     send_queue.push_back(event_in);
     while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 3))) step(1);
     flip_event(u_builder.fetch_q.buffer, 1'b1, 30);
+    wait_idle("event header single scan", 1'b1);
+    check(seen_candidates == baseline + 3, "event header single scan: three candidates expected");
+
+    // two mask bits flipped during the scan
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 3))) step(1);
+    flip_event(u_builder.fetch_q.buffer, 1'b1, 30, 2);
     removed = drop_expected(event_in.crossing, -1);
     check(removed == 3 * RecordWords, $sformatf("event header: %0d words removed", removed));
     expected_candidates -= 3;
@@ -1129,7 +1188,8 @@ module tb_road;
     wait_idle("event header scan", 1'b1);
     check(seen_candidates == baseline, "event header scan: event not discarded");
 
-    // crossing bit flipped while road 20, the second candidate, is written
+    // one crossing bit flipped while road 20, the second candidate, is
+    // written, corrected
     event_in.crossing = event_in.crossing + 1'b1;
     baseline = seen_candidates;
     send_queue.push_back(event_in);
@@ -1138,6 +1198,19 @@ module tb_road;
       step(1);
     end
     flip_event(u_builder.write_q.buffer, 1'b0, 7);
+    wait_idle("event header single write-out", 1'b1);
+    check(seen_candidates == baseline + 3,
+          "event header single write-out: three candidates expected");
+
+    // two crossing bits flipped at the same point
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 20) &&
+             (u_builder.write_q.word == 5))) begin
+      step(1);
+    end
+    flip_event(u_builder.write_q.buffer, 1'b0, 7, 0);
     poisoned_crossing = event_in.crossing;
     poisoned_road     = 20;
     poisoned_seen     = 0;
@@ -1146,6 +1219,132 @@ module tb_road;
     check(seen_candidates == baseline + 3, "event header write-out: three candidates expected");
     check(poisoned_seen == 2, $sformatf("event header write-out: %0d poisoned headers, 2 expected",
                                         poisoned_seen));
+
+    // the check bits of the code, one flipped, corrected
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 1))) step(1);
+    flip_event_bits(u_builder.fetch_q.buffer, $bits(lul_event_t) + 3, -1);
+    wait_idle("event header check bit", 1'b1);
+    check(seen_candidates == baseline + 3, "event header check bit: three candidates expected");
+  endtask
+
+  // Every hit of an event buffer has a SECDED code of its own. A single flip
+  // of a hit is corrected for the scan and the write-out, and a double flip
+  // of a hit in the mask discards the event.
+  task automatic test_event_hits();
+    lul_road_t  entries  [Roads];
+    lul_event_t event_in;
+    int         baseline;
+    int         removed;
+
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    entries[5]  = make_road(80, 0, 1, 1'b1);
+    entries[40] = make_road(81, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(2, 0);
+    wait_idle("event hits table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < 16; l++) place_hit(event_in, l, 80, l % 2);
+
+    // a straw bit of layer 14 a cycle before its group is fetched, corrected
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 2))) step(1);
+    flip_hit(u_builder.fetch_q.buffer, 14, 12 + 6);
+    wait_idle("event hit single scan", 1'b1);
+    check(seen_candidates == baseline + 2, "event hit single scan: two candidates expected");
+
+    // the drift of layer 9 and the parity of layer 6 during the write-out,
+    // corrected
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.word == 1))) step(1);
+    flip_hit(u_builder.write_q.buffer, 9, 8);
+    flip_hit(u_builder.write_q.buffer, 6, $bits(lul_event_hit_t) - 1);
+    wait_idle("event hit single write-out", 1'b1);
+    check(seen_candidates == baseline + 2, "event hit single write-out: two candidates expected");
+
+    // a check bit of layer 3, corrected
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 0))) step(1);
+    flip_event_bits(u_builder.fetch_q.buffer,
+                    $bits(lul_event_t) + 8 + 3 * 7 + 2, -1);
+    wait_idle("event hit check bit", 1'b1);
+    check(seen_candidates == baseline + 2, "event hit check bit: two candidates expected");
+
+    // two bits of layer 14 before its group is fetched
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 2))) step(1);
+    flip_hit(u_builder.fetch_q.buffer, 14, 12 + 6, 2);
+    removed = drop_expected(event_in.crossing, -1);
+    check(removed == 2 * RecordWords, $sformatf("event hits: %0d words removed", removed));
+    expected_candidates -= 2;
+    expected_event_parity++;
+    wait_idle("event hit double scan", 1'b1);
+    check(seen_candidates == baseline, "event hit double scan: event not discarded");
+
+    // two bits of an unused layer change nothing
+    event_in.crossing = event_in.crossing + 1'b1;
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    while (!(u_builder.fetch_q.active && (u_builder.fetch_q.cycle == 0))) step(1);
+    flip_hit(u_builder.fetch_q.buffer, 20, 12, 13);
+    wait_idle("event hit double unused", 1'b1);
+    check(seen_candidates == baseline + 2, "event hit double unused: two candidates expected");
+  endtask
+
+  // The pool headers are kept in a SECDED code. A single flip of a waiting
+  // header is corrected at the head, and a double flip gives a header that
+  // fails its parity.
+  task automatic test_pool_header();
+    lul_road_t  entries     [Roads];
+    lul_event_t event_in;
+    int         single_bits [3];
+
+    single_bits = '{18 + 31, 4, $bits(lul_header_t) + 5};
+
+    consumer_hold();
+    for (int r = 0; r < Roads; r++) entries[r] = make_road(0, 0, 0, 1'b0);
+    entries[11] = make_road(60, 0, 1, 1'b1);
+    write_table(entries);
+    set_cuts(2, 0);
+    wait_idle("pool header table", 1'b1);
+
+    event_in = empty_event();
+    for (int l = 0; l < 10; l++) place_hit(event_in, l, 60, 1'b1);
+    send_queue.push_back(event_in);
+    wait_idle("pool header fill", 1'b0);
+    check(head.valid && (head.entry == 0), "pool header: candidate not waiting in entry 0");
+
+    // a mask bit, a crossing bit and a check bit, one at a time, each put
+    // back before the next because the stored word is not rewritten
+    foreach (single_bits[i]) begin
+      flip_header(single_bits[i]);
+      step(3);
+      check(head.header == model_header[0], $sformatf(
+            "pool header: flip of bit %0d not corrected", single_bits[i]));
+      flip_header(single_bits[i]);
+    end
+
+    // two flips, the parity bit among them
+    flip_header($bits(lul_header_t) - 1, 20);
+    poisoned_entry = 0;
+    step(3);
+    check(^head.header, "pool header: header with two flips passes its parity");
+    check(head.header.crossing == model_header[0].crossing &&
+          head.header.road == model_header[0].road,
+          "pool header: crossing and road changed by a flip elsewhere");
+    consumer_run();
+    wait_idle("pool header drain", 1'b1);
+    poisoned_entry = -1;
   endtask
 
   // One flipped copy of any control register of the builder or the pool is
@@ -1169,7 +1368,8 @@ module tb_road;
     test_random(batches, events_per_batch);
     gate_upsets_on = 1'b0;
     step(20);
-    $display("gate upsets: %0d latches flipped, %0d extra edges", gate_flips, gate_extra_edges);
+    $display("gate upsets: %0d latches flipped, %0d extra edges, %0d left transparent", gate_flips,
+             gate_extra_edges, gate_transparent);
     check(gate_extra_edges >= 100, $sformatf("gate upsets: only %0d extra edges made",
                                              gate_extra_edges));
   endtask
@@ -1588,6 +1788,8 @@ module tb_road;
     test_road_parity();
     test_road_error();
     test_event_header();
+    test_event_hits();
+    test_pool_header();
     test_write_during_scan();
     test_write_during_writeout();
     test_config_error();
