@@ -32,7 +32,6 @@ module lul_candidate_queue
   localparam int unsigned AddrWidth = EntryWidth + WordWidth;
   localparam int unsigned HeaderBits = $bits(lul_header_t);
   localparam int unsigned HeaderCheckBits = CodeBits - DataBits;
-  localparam int unsigned HeaderPadBits = DataBits - HeaderBits;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [Entries-1:0] entry_mask_t;
@@ -104,15 +103,21 @@ module lul_candidate_queue
 
   header_code_t                          header_q      [Entries];
   header_code_t                          header_write;
-  header_code_t                          header_read;
-  // the data bits of the code and the pad bits of the decoded word are
-  // left unread
+  header_code_t                          header_fixed;
+  // the data bits of the codes and the pad bits of the decoded word are left
+  // unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [          CodeBits-1:0] header_encoded;
-  logic         [          DataBits-1:0] header_decoded;
+  logic         [          CodeBits-1:0] fixed_encoded;
+  logic         [          DataBits-1:0] head_decoded;
   /* verilator lint_on UNUSEDSIGNAL */
-  lul_header_t                           header_corrected;
-  logic                                  header_double;
+  lul_header_t                           header_view   [Entries];
+  logic         [           Entries-1:0] header_single;
+  logic         [           Entries-1:0] header_double;
+  logic                                  head_single;
+  logic                                  head_double;
+  logic                                  head_fix;
+  header_code_t                          head_code;
 
   waiting_t                              waiting_q;
   waiting_t                              waiting_d;
@@ -251,12 +256,12 @@ module lul_candidate_queue
   // Headers and waiting list
   // ==========================================================================
 
-  // One gate serves all headers, and the write enable stays as the hold
+  // One gate serves all headers, and the write enables stay as the hold
   // multiplexer, so an extra edge from an upset latch rewrites every header
   // with its own value.
   lul_clock_gate u_clock_gate_header (
       .clk_i        (root_clk),
-      .enable_i     (accept),
+      .enable_i     (accept || head_fix),
       .test_enable_i(1'b0),
       .clk_o        (header_clk)
   );
@@ -271,13 +276,15 @@ module lul_candidate_queue
 
   assign header_write = '{check: header_encoded[CodeBits-1:DataBits], data: cand_write_i.header};
 
+  // The entry being filled never waits, so the two writes never meet.
   always_ff @(posedge header_clk) begin
     if (accept) header_q[fill_q.entry] <= header_write;
+    if (head_fix) header_q[waiting_head] <= header_fixed;
   end
 
   assign waiting_empty = (waiting_q.count == '0);
   assign waiting_head  = waiting_q.entry[0];
-  assign waiting_pop   = pop_i && !waiting_empty;
+  assign waiting_pop   = pop_i && head_o.valid;
 
   // A pop shifts the list down by one, and an acceptance is placed behind the
   // last entry that stays.
@@ -308,37 +315,72 @@ module lul_candidate_queue
       .q_o       (waiting_q)
   );
 
-  // header decode at the head
-  assign header_read = header_q[waiting_head];
+  // Every entry forms its syndrome beside its flops, so that the head
+  // multiplexer, which the waiting list drives late, is followed by no
+  // decoder. Hsiao columns have odd weight, so an odd syndrome is a single
+  // error and an even one other than zero a double error. A double error
+  // leaves the stored bits as they are and makes the parity wrong over them,
+  // so the sequencer aborts the road with the input error as it did before
+  // the code.
+  for (genvar e = 0; e < Entries; e++) begin : g_header_check
+    // verilator lint_off UNUSEDSIGNAL
+    logic [CodeBits-1:0] code;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [HeaderCheckBits-1:0] syndrome;
+
+    lul_secded_enc #(
+        .DataWidth(DataBits)
+    ) u_enc (
+        .data_i(DataBits'(header_q[e].data)),
+        .code_o(code)
+    );
+
+    assign syndrome         = code[CodeBits-1:DataBits] ^ header_q[e].check;
+    assign header_single[e] = ^syndrome;
+    assign header_double[e] = (syndrome != '0) && !header_single[e];
+
+    always_comb begin
+      header_view[e] = header_q[e].data;
+      if (header_double[e]) header_view[e].parity = !(^header_q[e].data[HeaderBits-2:0]);
+    end
+  end
+
+  assign head_single = header_single[waiting_head];
+  assign head_double = header_double[waiting_head];
+
+  // A head with a single error is held back for one cycle, in which its word
+  // is rewritten corrected, so the sequencer sees the header as written.
+  assign head_fix  = !waiting_empty && head_single;
+  assign head_code = header_q[waiting_head];
 
   lul_secded_dec #(
       .DataWidth(DataBits)
   ) u_header_dec (
-      .code_i  ({header_read.check, HeaderPadBits'(0), header_read.data}),
-      .data_o  (header_decoded),
+      .code_i  ({head_code.check, (DataBits - HeaderBits)'(0), head_code.data}),
+      .data_o  (head_decoded),
       /* verilator lint_off PINCONNECTEMPTY */
       .single_o(),
+      .double_o()
       /* verilator lint_on PINCONNECTEMPTY */
-      .double_o(header_double)
   );
 
-  // A double error leaves the stored bits as they are and makes the parity
-  // wrong over them, so the sequencer aborts the road with the input error
-  // as it did before the code. The parity is formed from the stored bits,
-  // beside the syndrome rather than behind the decoder.
-  always_comb begin
-    header_corrected = lul_header_t'(header_decoded[HeaderBits-1:0]);
-    if (header_double) begin
-      header_corrected        = header_read.data;
-      header_corrected.parity = !(^header_read.data[HeaderBits-2:0]);
-    end
-  end
+  lul_secded_enc #(
+      .DataWidth(DataBits)
+  ) u_fix_enc (
+      .data_i(DataBits'(head_decoded[HeaderBits-1:0])),
+      .code_o(fixed_encoded)
+  );
+
+  assign header_fixed = '{
+      check: fixed_encoded[CodeBits-1:DataBits],
+      data: lul_header_t'(head_decoded[HeaderBits-1:0])
+  };
 
   // Zero the head while the list is empty so no unwritten header leaves the
   // block.
-  assign head_o.valid  = !waiting_empty;
+  assign head_o.valid  = !waiting_empty && !head_single;
   assign head_o.entry  = waiting_empty ? '0 : waiting_head;
-  assign head_o.header = waiting_empty ? '0 : header_corrected;
+  assign head_o.header = waiting_empty ? '0 : header_view[waiting_head];
 
   // ==========================================================================
   // Status
@@ -358,7 +400,24 @@ module lul_candidate_queue
 `ifndef SYNTHESIS
   localparam logic [WordWidth-1:0] LastWord = WordWidth'(RecordWords - 1);
 
-  lul_header_t written_header_q[Entries];
+  lul_header_t  written_header_q[Entries];
+  logic         fixed_q;
+  entry_t       fixed_entry_q;
+  header_code_t fixed_word_q;
+  header_code_t fixed_stored;
+
+  assign fixed_stored = header_q[fixed_entry_q];
+
+  // the last rewrite of a head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fixed_q <= 1'b0;
+    end else begin
+      fixed_q       <= head_fix;
+      fixed_entry_q <= waiting_head;
+      fixed_word_q  <= header_fixed;
+    end
+  end
 
   // headers as written, beside their code words
   always_ff @(posedge clk_i) begin
@@ -512,20 +571,28 @@ module lul_candidate_queue
   // A header read with at most one flipped bit is the header written.
   a_header_corrected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_o.valid && !header_double |-> head_o.header == written_header_q[head_o.entry])
+      head_o.valid && !head_double |-> head_o.header == written_header_q[head_o.entry])
   else $error("lul_candidate_queue: header of entry %0d read as %h, written as %h",
               head_o.entry, head_o.header, written_header_q[head_o.entry]);
 
   a_header_double :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_o.valid && header_double |-> ^head_o.header)
+      head_o.valid && head_double |-> ^head_o.header)
   else $error("lul_candidate_queue: header of entry %0d with a double error passes its parity",
               head_o.entry);
+
+  // A rewritten head is clean in the next cycle unless it is upset again.
+  a_fix_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fixed_q |-> waiting_head == fixed_entry_q &&
+                  (!head_single || (fixed_stored != fixed_word_q)))
+  else $error("lul_candidate_queue: rewritten header of entry %0d still fails its code",
+              waiting_head);
 
   // Every load behind the roots falls in a cycle in which they are open.
   a_root_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_load || fill_load || waiting_update || word_write || record_read_i.valid |->
+      busy_load || fill_load || waiting_update || word_write || record_read_i.valid || head_fix |->
       wake_voted || cand_write_i.valid)
   else $error("lul_candidate_queue: a load while the roots are closed");
   /* verilator lint_on SYNCASYNCNET */

@@ -20,7 +20,8 @@ module lul_candidate_queue_sva
     input logic                      overflow_o,
     input logic                      accepted_o,
     input logic [OccupancyWidth-1:0] occupancy_o,
-    input logic                      header_double
+    input logic                      head_double,
+    input logic                      head_fix
 );
 
   localparam int unsigned Entries = Cfg.queue_depth;
@@ -62,15 +63,17 @@ module lul_candidate_queue_sva
 
   // reset read as data in the disable condition, simulation only
   /* verilator lint_off SYNCASYNCNET */
+  // A head with a single error is held back for the cycle of its rewrite.
   p_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_o.valid == (model_count != 0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_o.valid == (model_count != 0 && !head_fix))
   else $error("lul_candidate_queue_sva: head valid %0b with %0d waiting in %m", head_o.valid,
               model_count);
 
   // A header with a double error is let through, it fails its parity.
   p_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_o.valid && !header_double |-> head_o.header == model_head)
+      head_o.valid && !head_double |-> head_o.header == model_head)
   else $error("lul_candidate_queue_sva: head is not the oldest waiting candidate in %m");
 
   p_head_free :

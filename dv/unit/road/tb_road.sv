@@ -255,6 +255,7 @@ module tb_road;
 
   int                            poisoned_road = -1;
   int                            poisoned_entry = -1;
+  int                            head_fixes;
   logic             [CrossingWidth-1:0] poisoned_crossing;
   int                            poisoned_seen;
   int                            seen_event_parity;
@@ -346,7 +347,9 @@ module tb_road;
       check(!head.valid, "head valid with an empty waiting list");
     end else begin
       alloc = model_waiting[0];
-      check(head.valid && (head.entry == alloc) &&
+      // a head with a single error waits for the cycle of its rewrite
+      if (u_queue.head_fix) head_fixes++;
+      else check(head.valid && (head.entry == alloc) &&
             ((head.header == model_header[alloc]) || (int'(alloc) == poisoned_entry)), $sformatf(
             "head %0b/%0d/%h, expected entry %0d", head.valid, head.entry, head.header, alloc));
     end
@@ -1324,15 +1327,16 @@ module tb_road;
     wait_idle("pool header fill", 1'b0);
     check(head.valid && (head.entry == 0), "pool header: candidate not waiting in entry 0");
 
-    // a mask bit, a crossing bit and a check bit, one at a time, each put
-    // back before the next because the stored word is not rewritten
+    // a mask bit, a crossing bit and a check bit, one at a time, each
+    // rewritten corrected in one cycle
+    head_fixes = 0;
     foreach (single_bits[i]) begin
       flip_header(single_bits[i]);
       step(3);
-      check(head.header == model_header[0], $sformatf(
+      check(head.valid && (head.header == model_header[0]), $sformatf(
             "pool header: flip of bit %0d not corrected", single_bits[i]));
-      flip_header(single_bits[i]);
     end
+    check(head_fixes == 3, $sformatf("pool header: %0d rewrites for three flips", head_fixes));
 
     // two flips, the parity bit among them
     flip_header($bits(lul_header_t) - 1, 20);
