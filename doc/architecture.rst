@@ -218,44 +218,74 @@ cycles.
 
 The buffer states, the valid bits, counters and selectors of every stage, the
 pass and pending masks, the sampled cuts and the sampled configuration error are
-held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register, and
-the registers take the free clock, never the coarse gate, because a missed edge of
-a shared gate would drop a load in all three copies.
+held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register,
+behind the copy root of its own copy, because a missed edge of a shared gate
+would drop a load in all three copies.
+
+The builder builds its roots from the free clock: the data root ``u_root_gate``
+(``root_clk``) and one root per TMR copy, ``g_copy_root[k].u_copy_root_gate``
+(``copy_root_clk[k]``). The builder has work while an event buffer is not free,
+the write-out is active, the emit stage is valid or the candidate port is
+valid. That flag is computed for the next cycle and registered on the free clock
+in three flops ``wake_q``, which carry a keep attribute. Copy root k opens on
+``wake_q[k]``, an offered event, an offered table write, the refresh strobe or
+reset. The data root opens on the vote of ``wake_q``, an offered event, an
+offered table write or reset. An upset of one wake flop therefore closes or opens
+the root of one copy for one cycle, and that copy is outvoted until its next load
+or refresh.
 
 The road table, the event buffers and the pipeline data sit behind the coarse
-gate ``u_clock_gate``. It opens on an offered event, an offered table write, an
-event buffer that is not free or a valid emit stage, which are inputs or voted
-state. A stage that is valid owns a buffer, and the emit stage runs one cycle
-after the buffer is freed, so every load of a gated register falls in a cycle in
-which the gate is open. The gate therefore never drops an edge that the voted
-counters take, and an upset of one copy of the state is outvoted before it
-reaches the enable. Every gated register keeps its load enable as a hold
-multiplexer, so an extra edge from an upset gate latch changes nothing. With the
-block enabled and no event, the coarse gate stays closed and the TMR copies see
-only the refresh strobe.
+gate ``u_clock_gate``, which takes the data root. It opens on an offered event,
+an offered table write, an event buffer that is not free or a valid emit stage,
+which are inputs or voted state. A stage that is valid owns a buffer, and the
+emit stage runs one cycle after the buffer is freed, so every load of a gated
+register falls in a cycle in which the gate is open. The gate therefore never
+drops an edge that the voted counters take, and an upset of one copy of the
+state is outvoted before it reaches the enable. Every gated register keeps its
+load enable as a hold multiplexer, so an extra edge from an upset gate latch
+changes nothing. With the block enabled and no event, both roots stay closed and
+the copy roots open only for the refresh strobe.
 
-Parity is kept on the event buffers, the road table and everything the builder
-sends, with the outcomes of the following table.
+Each event buffer holds the event with SECDED check bits in two kinds of code
+word. Every hit (straw, drift, ToT, HT and its parity bit, 21 bits) has a
+(39,32) Hsiao code shortened to 28 bits, and the crossing and the mask (44 bits)
+share a (72,64) code shortened to 52 bits, 948 flops per buffer. The crossing
+and mask of both buffers are decoded continuously. The four hits of the group
+being scanned and the four of the word being written out pass their own
+decoders behind the group multiplexers, so the read paths hold one (39,32)
+decoder and no 64-bit decoder behind a multiplexer. A single-bit error is
+corrected where the word is read, without a flag, and the stored word is not
+rewritten. A double-bit error in a hit leaves the stored bits and makes its
+parity wrong, so the parity checks that follow act as the following table gives.
 
 =========================  ====================================  ============================================
 Data                       Checked                               Outcome of a failure
 =========================  ====================================  ============================================
-Hit in an event buffer     every scan cycle, for its group       event discarded, ``event_parity_o``, ``loss_o``
-Crossing and mask bits     every scan cycle                      event discarded, ``event_parity_o``, ``loss_o``
-Crossing and mask bits     every write-out word                  header parity made wrong, road aborted with
-                                                                 the input error in the sequencer
-Road-table entry           continuously                          entry never matched, ``road_error_o`` high
+Hit in an event buffer     every scan cycle, for its group,      single error corrected; double error or
+                           SECDED                                parity error: event discarded,
+                                                                 ``event_parity_o``, ``loss_o``
+Crossing and mask bits     every scan cycle, SECDED              single error corrected; double error: event
+                                                                 discarded, ``event_parity_o``, ``loss_o``
+Crossing and mask bits     every write-out word, SECDED          single error corrected; double error: header
+                                                                 parity made wrong, road aborted with the
+                                                                 input error in the sequencer
+Hit in an event buffer     every write-out word, SECDED          single error corrected; double error: record
+                                                                 parity wrong, road aborted with the input
+                                                                 error in the sequencer
+Road-table entry           continuously, parity                  entry never matched, ``road_error_o`` high
                                                                  until the entry is written again
 =========================  ====================================  ============================================
 
-A record's parity is carried over from its hit's parity and not regenerated. The
-header parity is assembled from carried bits as well: the crossing's bit from
-the event buffer, the road's from the voted road register and the mask's from a
-bit accumulated beside the mask. An upset of the write-out registers that hold
-these fields therefore fails the header check in the sequencer. When a header
-check of the event fails during the write-out, the parity is instead made wrong
-for the fields as sent, because a flipped carried bit would cancel an error that
-also lies in the crossing.
+A hit that arrives with a wrong parity is stored with it and discarded by the
+scan as before. A record's parity is carried over from its hit's corrected parity
+and not regenerated. The header parity is assembled from carried bits as well:
+the crossing's bit is formed from the corrected crossing as it is taken, the
+road's from the voted road register and the mask's from a bit accumulated beside
+the mask. An upset of the write-out registers that hold these fields therefore
+fails the header check in the sequencer. When a crossing and mask word has a
+double-bit error during the write-out, the parity is instead made wrong for the
+fields as sent, because a flipped carried bit would cancel an error that also
+lies in the crossing.
 
 A road-table entry that fails its parity is skipped by the compare, removed from
 the pass mask at the tally and not written out if it fails by the first word of
@@ -286,10 +316,39 @@ Headers and records carry the parity made by the road builder and are checked
 by the sequencer where it reads them. A failed header retires the road at once
 with the input error, and a failed record aborts it.
 
+Each header (58 bits with its parity) is stored with the check bits of a
+(72,64) Hsiao code shortened to 66 bits, encoded at the acceptance. Every entry
+forms its syndrome beside its flops, and the head multiplexer, which the
+waiting list drives late in the cycle, passes the stored header with no decoder
+behind it. A decoder behind the multiplexer put the path from the waiting list
+to the slot's pending mask 1.34 ns past the clock in the synthesized netlist
+without repair, and the correction alone behind it 1.07 ns. Hsiao columns have
+odd weight, so an odd syndrome marks a single-bit error and an even one other
+than zero a double-bit error.
+
+A head with a single-bit error is held back for one cycle (``head_o.valid``
+low), in which a decoder and an encoder behind the multiplexer rewrite its word
+corrected, and it is offered in the next cycle as it was written, without a
+flag. An entry that is not at the head keeps its error until it reaches the
+head. A double-bit error leaves the stored bits and makes the parity wrong over
+them, formed beside the entry, so the sequencer retires the road with the input
+error. The records keep their parity.
+
+The pool builds its roots from the free clock: the data root ``u_root_gate``
+(``root_clk``) for the two leaf gates and one root per TMR copy,
+``g_copy_root[k].u_copy_root_gate`` (``copy_root_clk[k]``). A pop, a record
+read and a release all name a busy entry, so the pool has work while a busy bit
+is set. That flag is computed for the next cycle and registered on the free
+clock in three flops ``wake_q`` with a keep attribute. Copy root k opens on
+``wake_q[k]``, a candidate word, the refresh strobe or reset, and the data root
+on the vote of ``wake_q``, a candidate word or reset. The first word of a
+candidate arrives without warning and opens the roots directly.
+
 The headers sit behind ``u_clock_gate_header``, which opens on an acceptance, and
 the record RAM behind ``u_clock_gate_records``, which opens on a record write or
-read. The headers keep their write enable as a hold multiplexer. With no
-candidate in flight neither gate opens.
+read. Both take the data root. The headers keep their write enable as a hold
+multiplexer. With no candidate in flight neither root opens except the copy
+roots for the refresh strobe.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first
@@ -561,9 +620,10 @@ in a refresh cycle stores the new value, because the refresh writes the voted
 value only in cycles without a load.
 
 The protection map is built as the architecture gives it. SECDED covers the
-FIFO entries and the waiting FIFO heads, the parameter words and the output
-queue entries. Parity covers event hits and event headers, candidate headers
-and records, road-table entries and the configuration registers. The control
+FIFO entries and the waiting FIFO heads, the event buffers, the candidate
+headers, the parameter words and the output queue entries. Parity covers
+candidate records, the words the road builder sends, road-table entries and the
+configuration registers. The control
 state of every unit is held in ``lul_tmr_reg``, with the committed state, the
 slot headers and records, the bank pointer, ENABLE and THRESHOLD. Every step is
 compared in full. The scrubber walks both parameter banks.

@@ -102,7 +102,7 @@ Bits       Name              Meaning
 [33]       corrected         a step of the road was corrected by a vote
 [34]       uncorrectable     a step of the road was a double fault
 [35]       param_error       a weight word of the road had a double-bit error
-[36]       input_error       a candidate header or record failed its parity check
+[36]       input_error       a candidate header or record failed its check
 [37]       loss              a hit or a candidate was dropped since the previous word
 [38]       config_error      a configuration or road-table parity error is pending
 [39]       bank              parameter bank used by the road
@@ -236,6 +236,26 @@ SECDED check bits. A single-bit error is corrected where the hit is read and cou
 in FIFO_CORRECTED. A hit with a double-bit error is discarded, counted in FIFO_ECC
 and DROP_L, and sets the loss flag.
 
+The two event buffers of the road builder and the candidate headers in the pool
+carry SECDED check bits as well. A single-bit error in an event-buffer word or a
+pool header is corrected where the word is read, without a flag and without a
+counter, and the road's decision word is exactly the word of a fault-free run.
+The correction of a pool header delays the start of its road by one cycle.
+The outcome of a double-bit error is given in the following table.
+
+==========================================  ===================================================
+Double-bit error in                         Outcome
+==========================================  ===================================================
+event buffer, found by the scan             event discarded, counted in EVENT_PARITY, loss flag
+crossing and mask, found by the write-out   roads still to be written aborted with input_error
+hit of a matched layer, after the scan      road aborted with input_error
+pool header                                 road aborted with input_error
+==========================================  ===================================================
+
+Roads aborted with input_error are counted in INPUT_ERROR. A double-bit error in
+the hit of a layer that holds no hit of the event has no effect. The candidate
+records in the pool keep a parity bit each (section 7).
+
 5. Roads and candidates
 =======================
 
@@ -353,8 +373,8 @@ raised when the word is queued. Each rise of the error
 counts CONFIG_PARITY and sets STATUS.CONFIG_ERROR. CONTROL.ENABLE and THRESHOLD are
 held in three copies and voted, so one upset of them is masked and raises nothing.
 
-A road whose candidate header or a record fails its parity check is aborted with
-input_error set. A double-bit parameter error aborts the road at once, without a
+A road whose candidate header has a double-bit error (section 4.5) or one of
+whose records fails its parity check is aborted with input_error set. A double-bit parameter error aborts the road at once, without a
 third pass. Aborted roads release their pool entry like completed ones. A
 single-bit error corrected in the decision queue sets corrected, and a double-bit
 error there sets uncorrectable.
@@ -448,13 +468,13 @@ Address             Name              Access  Contents
 0x014E              LAPPED            RO      crossings closed without an event (section 4.4)
 0x0150              CANDIDATES        RO      candidates accepted into the pool
 0x0152              CAND_OVERFLOW     RO      candidates dropped on a full pool
-0x0154              EVENT_PARITY      RO      events discarded for a parity error
+0x0154              EVENT_PARITY      RO      events discarded for a buffer error
 0x0156              ROADS_DONE        RO      roads retired with a score
 0x0158              ROADS_ABORTED     RO      roads retired without a score
 0x015A              MISMATCH          RO      steps or heads whose first two results differed
 0x015C              PARAM_DOUBLE      RO      double-bit parameter errors on a read
 0x015E              PARAM_SINGLE      RO      corrected parameter errors on a read
-0x0160              INPUT_ERROR       RO      header or record parity errors
+0x0160              INPUT_ERROR       RO      header or record errors
 0x0162              DECISIONS         RO      decision words taken at the port
 0x0164              CORRECTED_FIRST   RO      voted steps or heads that outvoted A1 or P1
 0x0166              CORRECTED_SECOND  RO      voted steps or heads that outvoted B1 or P2
@@ -504,7 +524,7 @@ Bit    Name                Set by
 1      WRITE_REFUSED       a refused write to the shadow bank
 2      PARAM_DOUBLE        a double-bit parameter error on a read or by the scrubber
 3      UNCORRECTABLE       a road retired with the uncorrectable flag
-4      INPUT_ERROR         a header or record parity error
+4      INPUT_ERROR         a header or record error
 5      CONFIG_ERROR        a rise of the configuration error (section 7)
 6      CAND_OVERFLOW       a candidate dropped on a full pool
 7      HIT_DROPPED         any hit dropped or discarded

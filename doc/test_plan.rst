@@ -46,7 +46,8 @@ Test                             Checks
 ===============================  ======================================================================
 ``dr01_orbit_wrap``              events across the orbit wrap
 ``dr02_closing_hit``             a hit presented in the cycle its crossing closes
-``dr03_buffers``                 upsets of a FIFO crossing, an event straw and a queue record
+``dr03_buffers``                 upsets of a FIFO crossing, two bits of an event straw and a queue
+                                 record
 ``dr04_param_double``            a double-bit weight error aborts the road with param_error
 ``dr05_mixed_lengths``           roads of mixed lengths overtaking each other
 ``dr06_port_max``                the decision port at full rate and under long stalls
@@ -97,13 +98,17 @@ Test                             Checks
 ``scrub_host_write``             host writes that meet a scrubber write-back
 ``upset_fifo_entry``             an elastic FIFO entry
 ``upset_fifo_head``              the waiting head of an elastic FIFO
-``upset_event``                  an event buffer hit
-``upset_queue``                  a candidate header or record
+``upset_event``                  an event buffer straw, one bit corrected and two bits discarding the
+                                 event
+``upset_queue``                  a candidate header, one bit corrected, and two header bits or a
+                                 record bit aborting the road
 ``upset_output_queue``           a queued decision word
 ``config_parity_road``           a road-table entry failing its parity
 ``config_parity_register``       a configuration register failing its parity
 ``lapped_crossings``             crossings closed without an event
 ``gate_latch_upset``             clock-gate latches flipped while the clock is high
+``root_gate_upset``              data and copy roots of the road builder and the pool flipped while
+                                 the clock is high, every word exact
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
 ===============================  ======================================================================
 

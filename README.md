@@ -28,11 +28,11 @@ the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
   included, with drop counters per layer and per reason and a loss flag in the
   next decision word. Crossings that fall an orbit behind are closed without an
   event and counted.
-- Road table with staged whole-entry writes and parity, two event buffers with
-  parity, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and minimum-HT
-  cuts.
-- 16-entry candidate pool with busy bits, an ordered waiting list, release at
-  retire and tail drop.
+- Road table with staged whole-entry writes and parity, two SECDED-protected
+  event buffers, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and
+  minimum-HT cuts.
+- 16-entry candidate pool with SECDED-protected headers, busy bits, an ordered
+  waiting list, release at retire and tail drop.
 - Two interleaved road slots with a four-cycle recurrence loop. Unit 7's h is
   read from the result buffer in the first multiply cycle of the next step, which
   issues speculatively.
