@@ -228,7 +228,8 @@ package lul_tb_upset_tests_pkg;
       // event buffer, scan from delay 0, write-out of four candidates later
       event_case("event straw bit at the scan", 0, StrawBit);
       event_case("event drift bit in the scan", 4, DriftBit);
-      event_case("event tot bit in the write-out", 12, TotBit);
+      event_case("event tot bit at the end of the scan", 12, TotBit);
+      event_case("event tot bit in the write-out", 22, TotBit);
       event_case("event tot bit late in the write-out", 30, TotBit);
       event_case("event straw and tot bits at the scan", 0, StrawBit, TotBit);
 
