@@ -105,8 +105,7 @@ Test                             Checks
 ``lapped_crossings``             crossings closed without an event
 ``gate_latch_upset``             clock-gate latches flipped while the clock is high
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
-``upset_header_event``           single-bit upsets of a waiting pool header and of an event buffer
-                                 corrected in place, double-bit upsets aborted or discarded
+``upset_header_event``           single and double upsets of a waiting pool header and an event buffer
 ``fifo_head_written_back``       two single-bit upsets of one waiting FIFO head, both corrected
 ``valid_flop_idle``              a MAC stage valid set in an idle cycle, road not aborted
 ``gate_edge_lost``               a lost edge of each slot flag gate and of the late h7 load, voted
