@@ -247,7 +247,7 @@ package lul_tb_upset_tests_pkg;
 
   // With WINDOW = 7 the hit of FaultLayer waits 14 cycles at the head of its
   // elastic FIFO. One bit of the head is upset right after the hit arrives
-  // and another bit of the same word about nine cycles later, 4 cycles
+  // and another bit of the same word eight cycles later, 4 cycles
   // before the close. The first error must have been corrected and written
   // back by then, so the hit reaches the event intact and FIFO_CORRECTED
   // counts each correction once. The pairs cover straw, drift, tot and check
