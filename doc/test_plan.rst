@@ -125,8 +125,7 @@ Test                             Checks
 ``root_gate_upset``              data and copy roots of the road builder and the pool flipped while
                                  the clock is high, every word exact
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
-``upset_header_event``           single-bit upsets of a waiting pool header and of an event buffer
-                                 corrected in place, double-bit upsets aborted or discarded
+``upset_header_event``           single and double upsets of a waiting pool header and an event buffer
 ``fifo_head_written_back``       two single-bit upsets of one waiting FIFO head, both corrected
 ``valid_flop_idle``              a MAC stage valid set in an idle cycle, road not aborted
 ``gate_edge_lost``               a lost edge of each slot flag gate and of the late h7 load, voted

@@ -228,7 +228,8 @@ package lul_tb_upset_tests_pkg;
       // event buffer, scan from delay 0, write-out of four candidates later
       event_case("event straw bit at the scan", 0, StrawBit);
       event_case("event drift bit in the scan", 4, DriftBit);
-      event_case("event tot bit in the write-out", 12, TotBit);
+      event_case("event tot bit at the end of the scan", 12, TotBit);
+      event_case("event tot bit in the write-out", 22, TotBit);
       event_case("event tot bit late in the write-out", 30, TotBit);
       event_case("event straw and tot bits at the scan", 0, StrawBit, TotBit);
 
@@ -246,7 +247,7 @@ package lul_tb_upset_tests_pkg;
 
   // With WINDOW = 7 the hit of FaultLayer waits 14 cycles at the head of its
   // elastic FIFO. One bit of the head is upset right after the hit arrives
-  // and another bit of the same word about nine cycles later, 4 cycles
+  // and another bit of the same word eight cycles later, 4 cycles
   // before the close. The first error must have been corrected and written
   // back by then, so the hit reaches the event intact and FIFO_CORRECTED
   // counts each correction once. The pairs cover straw, drift, tot and check
