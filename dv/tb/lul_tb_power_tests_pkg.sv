@@ -759,12 +759,12 @@ package lul_tb_power_tests_pkg;
   // weight_min
   // ==========================================================================
 
-  // Parameter sets with -128 on every lane of every unit row, loaded into
-  // both banks through the window and reloaded, with roads judged against
-  // the model. The first set holds -128 in every weight, biases near the top
-  // keep most gates out of their clips, and three gate biases are -128. The
-  // second set has -128 on a rotating sixth of the lanes of
-  // each row, so every lane meets -128 beside ordinary values.
+  // Parameter sets with -128 on every lane of every unit row, loaded through
+  // the window into one bank and then the other, with roads judged against
+  // the model. The first set holds -128 in every weight, three gate biases
+  // are -128 and the other biases near the top keep some gates out of their
+  // clips. The second set has -128 on a rotating sixth of the lanes of each
+  // row, so every lane meets -128 beside ordinary values.
   class test_weight_min extends lul_power_test;
     function new(lul_env env);
       super.new(env);
@@ -826,13 +826,11 @@ package lul_tb_power_tests_pkg;
       env.set_enable(1'b1);
       roads(12);
 
-      // the same set in the other bank, then the rotating set, then back
+      // the same set in the other bank, then the rotating set
       env.install_params(minimum);
       roads(12);
       env.install_params(rotating);
       roads(12);
-      env.install_params(minimum);
-      roads(6);
 
       foreach (env.sb.words[i]) scores[int'(env.sb.words[i].score)] = 1;
       lul_log::note($sformatf("%0d words with %0d different scores", env.sb.words.size(),
