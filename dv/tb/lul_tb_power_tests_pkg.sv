@@ -634,6 +634,10 @@ package lul_tb_power_tests_pkg;
         RegDiscard, RegFlush, RegFifoEcc, RegFifoCorrected, RegLapped, RegCandOverflow,
         RegEventParity, RegRoadsAborted, RegMismatch, RegParamDouble, RegParamSingle,
         RegInputError, RegCorrectedFirst, RegCorrectedSecond, RegDoubleFault, RegConfigParity};
+    localparam string FaultNames[13] = '{
+        "FIFO_ECC", "FIFO_CORRECTED", "LAPPED", "EVENT_PARITY", "MISMATCH", "CORRECTED_FIRST",
+        "CORRECTED_SECOND", "DOUBLE_FAULT", "INPUT_ERROR", "PARAM_SINGLE", "PARAM_DOUBLE",
+        "SCRUB_CORRECTED", "CONFIG_PARITY"};
     // verilog_format: on
 
     string unit_name [RootUnits];
@@ -673,11 +677,12 @@ package lul_tb_power_tests_pkg;
 
     // three roads, the root upset armed at the first road's hits plus the
     // unit's offset
-    task automatic traffic_case(int unit, int root, int kind, int limit);
-      bit     [31:0] valid;
-      lul_hit_t      hits     [Layers];
+    task automatic traffic_case(int unit, int root, int kind, int limit, bit judged = 1'b0);
+      bit     [31:0] valid   [3];
+      lul_hit_t      hits    [3][Layers];
+      int            road    [3];
+      int            crossing[3];
       int            first = env.sb.words.size();
-      int            crossing = env.crossing_ahead(4);
       longint        at;
       string         label;
 
@@ -685,9 +690,13 @@ package lul_tb_power_tests_pkg;
                         (root == DataRoot) ? "data" : "copy",
                         (root == DataRoot) ? "" : $sformatf(" %0d", root),
                         (kind == RootExtraEdge) ? "extra edge" : "lost edge");
+      env.sb.expect_words = !judged;
+      crossing[0] = env.crossing_ahead(4);
       for (int r = 0; r < 3; r++) begin
-        road_hits((r == 1) ? road_b : road_full, AllLayers, valid, hits);
-        at = env.schedule_event((crossing + 60 * r) % env.orbit, valid, hits);
+        road[r]     = (r == 1) ? road_b : road_full;
+        crossing[r] = (crossing[0] + 60 * r) % env.orbit;
+        road_hits(road[r], AllLayers, valid[r], hits[r]);
+        at = env.schedule_event(crossing[r], valid[r], hits[r]);
         if (r == 0) begin
           env.wait_until(at + arm_offset[unit]);
           arm_root(unit, root, kind);
@@ -699,10 +708,68 @@ package lul_tb_power_tests_pkg;
         hooks_missing = applied_total == 0;
       end else applied_total++;
       disarm(0);
-      env.drain(3000);
-      lul_log::check(env.sb.words.size() == first + 3, $sformatf(
-                     "%s: %0d words for 3 roads", label, env.sb.words.size() - first));
+      if (judged) begin
+        for (int i = 0; i < 4000 && env.sb.words.size() < first + 3; i++) env.wait_cycles(1);
+        env.wait_cycles(600);
+        env.sb.expect_words = 1'b1;
+        foreach (road[r]) judge(label, first, crossing[r], road[r], valid[r], hits[r]);
+      end else begin
+        env.drain(3000);
+        lul_log::check(env.sb.words.size() == first + 3, $sformatf(
+                       "%s: %0d words for 3 roads", label, env.sb.words.size() - first));
+      end
       lul_log::note($sformatf("%s: %s", label, word_text(last_word())));
+    endtask
+
+    // The word of a road after a lost edge of a data root: the model's, voted,
+    // aborted with its flag, or carrying the loss flag. A missing word needs
+    // another word of the case with the loss flag.
+    task automatic judge(string label, int first, int crossing, int road, bit [31:0] valid,
+                         lul_hit_t hits[Layers]);
+      lul_decision_t list    [$];
+      lul_decision_t expected;
+      lul_decision_t voted;
+      lul_event_exp  e = new();
+      int            found = -1;
+      bit            later_loss = 1'b0;
+      string         outcome;
+
+      env.view.road_table.event_words(crossing, valid, hits, list);
+      foreach (list[i]) if (int'(list[i].road) == road) found = i;
+      if (found < 0) begin
+        lul_log::error($sformatf("testbench: road %0d has no candidate", road));
+        return;
+      end
+      e.crossing = crossing;
+      e.mask     = valid;
+      e.hits     = hits;
+      expected   = env.road_word(e, env.view, road, int'(list[found].hit_count), env.active_bank);
+      voted      = expected;
+      voted.flags.corrected = 1'b1;
+
+      found = -1;
+      for (int i = first; i < env.sb.words.size(); i++) begin
+        if (int'(env.sb.words[i].crossing) == crossing && int'(env.sb.words[i].road) == road)
+          found = i;
+        else later_loss |= env.sb.words[i].flags.loss;
+      end
+      if (found < 0) begin
+        outcome = later_loss ? "no word, loss reported" : "no word";
+        lul_log::check(later_loss, $sformatf("%s: no word for %s", label, word_text(expected)));
+      end else begin
+        lul_decision_t w = env.sb.words[found];
+        if (same_word(w, expected)) outcome = "correct";
+        else if (same_word(w, voted)) outcome = "voted";
+        else if (w.flags.uncorrectable || w.flags.input_error || w.flags.param_error)
+          outcome = "aborted with its flag";
+        else if (w.flags.loss) outcome = "changed, with the loss flag";
+        else begin
+          outcome = "silent wrong word";
+          lul_log::error($sformatf("%s: silent wrong word %s, expected %s", label, word_text(w),
+                                   word_text(expected)));
+        end
+      end
+      lul_log::note($sformatf("%s: road %0d crossing %0d %s", label, road, crossing, outcome));
     endtask
 
     task automatic body();
@@ -735,17 +802,13 @@ package lul_tb_power_tests_pkg;
                        address, prior[address], later[address]));
       end
 
-      // lost edges of the data roots, a vote or an abort with its flag allowed
-      env.allow_faults(1'b1, 1'b1, 1'b1);
-      env.expect_count("MISMATCH", 0, 16'hFFFF);
-      env.expect_count("CORRECTED_FIRST", 0, 16'hFFFF);
-      env.expect_count("CORRECTED_SECOND", 0, 16'hFFFF);
-      env.expect_count("DOUBLE_FAULT", 0, 16'hFFFF);
-      env.expect_count("INPUT_ERROR", 0, 16'hFFFF);
-      env.expect_count("PARAM_SINGLE", 0, 16'hFFFF);
+      // Lost edges of the data roots, judged word by word. Hits may be lost
+      // with their count, so the drop counters are no longer exact.
+      env.align_exact = 1'b0;
+      foreach (FaultNames[i]) env.expect_count(FaultNames[i], 0, 16'hFFFF);
       for (int unit = 0; unit < RootUnits && !hooks_missing; unit++) begin
         if (!has_unit(unit)) continue;
-        traffic_case(unit, DataRoot, RootLostEdge, 3000);
+        traffic_case(unit, DataRoot, RootLostEdge, 3000, 1'b1);
       end
       if (hooks_missing)
         lul_log::error("root-gate hooks found no gate, the remaining cases were not run");

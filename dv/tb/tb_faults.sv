@@ -886,6 +886,35 @@ module tb_faults
   bit root_armed[4];
   bit root_done [4];
   bit root_held [4];
+  int root_quiet[4];
+  int root_unit [4];
+
+  // A lost edge leaves a TMR copy or a data register behind by design, which
+  // the unit's own assertions report, so they are off for a few cycles after
+  // it and the test judges the words
+  function automatic void root_asserts(int unit, bit on);
+    case (unit)
+      0: if (on) $asserton(0, `LUL_DUT.u_ingest); else $assertoff(0, `LUL_DUT.u_ingest);
+      1: if (on) $asserton(0, `LUL_DUT.u_road_builder); else $assertoff(0, `LUL_DUT.u_road_builder);
+      2:
+      if (on) $asserton(0, `LUL_DUT.u_candidate_queue);
+      else $assertoff(0, `LUL_DUT.u_candidate_queue);
+      3: if (on) $asserton(0, `LUL_DUT.u_sequencer); else $assertoff(0, `LUL_DUT.u_sequencer);
+      4:
+      if (on) $asserton(0, `LUL_DUT.u_fault_manager);
+      else $assertoff(0, `LUL_DUT.u_fault_manager);
+      5: if (on) $asserton(0, `LUL_MAC0); else $assertoff(0, `LUL_MAC0);
+      6: if (on) $asserton(0, `LUL_ACT0); else $assertoff(0, `LUL_ACT0);
+`ifndef LUL_ENDCAP
+      7: if (on) $asserton(0, `LUL_MAC1); else $assertoff(0, `LUL_MAC1);
+      8: if (on) $asserton(0, `LUL_ACT1); else $assertoff(0, `LUL_ACT1);
+`endif
+      9: if (on) $asserton(0, `LUL_DUT.u_param_store); else $assertoff(0, `LUL_DUT.u_param_store);
+      10: if (on) $asserton(0, `LUL_DUT.u_regfile); else $assertoff(0, `LUL_DUT.u_regfile);
+      11: if (on) $asserton(0, `LUL_DUT.u_output); else $assertoff(0, `LUL_DUT.u_output);
+      default: ;
+    endcase
+  endfunction
 
   function automatic bit root_request(int ch);
     return vif.fault_request[ch] === 1'b1 && vif.fault_target[ch] == RootGate &&
@@ -908,6 +937,10 @@ module tb_faults
     for (int ch = 0; ch < 4; ch++) begin
       automatic logic value;
       automatic bit   found;
+      if (root_quiet[ch] > 0) begin
+        root_quiet[ch]--;
+        if (root_quiet[ch] == 0) root_asserts(root_unit[ch], 1'b1);
+      end
       if (!root_request(ch)) begin
         root_armed[ch] = 1'b0;
         continue;
@@ -924,10 +957,14 @@ module tb_faults
       end
       if (value !== 1'b1) continue;
       root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootHold, value, found);
-      root_held[ch] = 1'b1;
-      root_done[ch] = 1'b1;
-      $display("NOTE    [hook cycle %0d] root gate of unit %0d root %0d held closed for one edge",
-               cycle, vif.fault_index[ch], vif.fault_copy[ch]);
+      root_held[ch]  = 1'b1;
+      root_done[ch]  = 1'b1;
+      root_unit[ch]  = vif.fault_index[ch];
+      root_quiet[ch] = (vif.fault_copy[ch] < 0) ? 64 : 3;
+      root_asserts(root_unit[ch], 1'b0);
+      $display({"NOTE    [hook cycle %0d] root gate of unit %0d root %0d held closed for one ",
+                "edge, the unit's assertions off for %0d cycles"}, cycle, vif.fault_index[ch],
+               vif.fault_copy[ch], root_quiet[ch]);
       vif.fault_count[ch]++;
     end
   end
