@@ -709,10 +709,19 @@ package lul_tb_power_tests_pkg;
       end else applied_total++;
       disarm(0);
       if (judged) begin
-        for (int i = 0; i < 4000 && env.sb.words.size() < first + 3; i++) env.wait_cycles(1);
+        for (int i = 0; i < 4000 && own_words(first, crossing, road) < 3; i++) env.wait_cycles(1);
         env.wait_cycles(600);
         env.sb.expect_words = 1'b1;
         foreach (road[r]) judge(label, first, crossing[r], road[r], valid[r], hits[r]);
+        for (int i = first; i < env.sb.words.size(); i++) begin
+          int owner = -1;
+          foreach (road[r])
+            if (int'(env.sb.words[i].crossing) == crossing[r] && int'(env.sb.words[i].road) == road[r])
+              owner = r;
+          if (owner < 0)
+            lul_log::error($sformatf("%s: word of no road of this case: %s", label,
+                                     word_text(env.sb.words[i])));
+        end
       end else begin
         env.drain(3000);
         lul_log::check(env.sb.words.size() == first + 3, $sformatf(
@@ -720,6 +729,16 @@ package lul_tb_power_tests_pkg;
       end
       lul_log::note($sformatf("%s: %s", label, word_text(last_word())));
     endtask
+
+    // words since first that belong to the given roads
+    function int own_words(int first, int crossing[3], int road[3]);
+      int count = 0;
+      for (int i = first; i < env.sb.words.size(); i++)
+        foreach (road[r])
+          count += int'(int'(env.sb.words[i].crossing) == crossing[r] &&
+                        int'(env.sb.words[i].road) == road[r]);
+      return count;
+    endfunction
 
     // The word of a road after a lost edge of a data root: the model's, voted,
     // aborted with its flag, or carrying the loss flag. A missing word needs
@@ -749,9 +768,11 @@ package lul_tb_power_tests_pkg;
 
       found = -1;
       for (int i = first; i < env.sb.words.size(); i++) begin
-        if (int'(env.sb.words[i].crossing) == crossing && int'(env.sb.words[i].road) == road)
+        if (int'(env.sb.words[i].crossing) == crossing && int'(env.sb.words[i].road) == road) begin
+          if (found >= 0)
+            lul_log::error($sformatf("%s: second word for %s", label, word_text(env.sb.words[i])));
           found = i;
-        else later_loss |= env.sb.words[i].flags.loss;
+        end else later_loss |= env.sb.words[i].flags.loss;
       end
       if (found < 0) begin
         outcome = later_loss ? "no word, loss reported" : "no word";

@@ -890,10 +890,12 @@ module tb_faults
   int root_unit [4];
 
   // A lost edge leaves a TMR copy or a data register behind by design, which
-  // the unit's own assertions report, so they are off for a few cycles after
-  // it and the test judges the words
+  // the design's own assertions report, so they are off for a few cycles
+  // after it and the test judges the words. A lost copy-root edge reaches
+  // the unit alone, a lost data-root edge also the units it feeds (unit -1).
   function automatic void root_asserts(int unit, bit on);
     case (unit)
+      -1: if (on) $asserton(0, `LUL_DUT); else $assertoff(0, `LUL_DUT);
       0: if (on) $asserton(0, `LUL_DUT.u_ingest); else $assertoff(0, `LUL_DUT.u_ingest);
       1: if (on) $asserton(0, `LUL_DUT.u_road_builder); else $assertoff(0, `LUL_DUT.u_road_builder);
       2:
@@ -959,12 +961,13 @@ module tb_faults
       root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootHold, value, found);
       root_held[ch]  = 1'b1;
       root_done[ch]  = 1'b1;
-      root_unit[ch]  = vif.fault_index[ch];
+      root_unit[ch]  = (vif.fault_copy[ch] < 0) ? -1 : vif.fault_index[ch];
       root_quiet[ch] = (vif.fault_copy[ch] < 0) ? 64 : 3;
       root_asserts(root_unit[ch], 1'b0);
       $display({"NOTE    [hook cycle %0d] root gate of unit %0d root %0d held closed for one ",
-                "edge, the unit's assertions off for %0d cycles"}, cycle, vif.fault_index[ch],
-               vif.fault_copy[ch], root_quiet[ch]);
+                "edge, assertions of %s off for %0d cycles"}, cycle, vif.fault_index[ch],
+               vif.fault_copy[ch], (root_unit[ch] < 0) ? "the design" : "the unit",
+               root_quiet[ch]);
       vif.fault_count[ch]++;
     end
   end
