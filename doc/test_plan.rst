@@ -718,7 +718,11 @@ bind files keep a model queue of every word instead of two tracked ones.
 
 The engine unit test passes with both bind files on both simulators with seed
 1 (2374 checks on the event-driven simulator, 2370 on Verilator), and on the
-event-driven simulator with seeds 2 and 3. With B set
+event-driven simulator with seeds 2 and 3. With the due verdicts, the retire
+turn and the closing results repeated in idle cycles (fault kind 16), it passes
+on the event-driven simulator with seed 1 (2402 checks, 7 and 12 repeated
+results in the two builds), and fails with 15 errors when the fault manager
+and the slots take every verdict as before. With B set
 to 10 in a copy of ``lul_sequencer_sva.sv``, ``p_step_bound`` fails on the
 event-driven simulator, which shows that the bind is active.
 
@@ -766,6 +770,9 @@ those harnesses, which only added assertions.
    * - ``sequencer_bound``
      - step bound B lowered to 20 in the harness
      - ``FAIL``, ``p_step_bound``
+   * - ``sequencer_retire``
+     - retire turn kept on a slot whose retire was taken
+     - ``FAIL``, ``p_retire_wait`` at step 20
 
 4.7 Limits
 ----------

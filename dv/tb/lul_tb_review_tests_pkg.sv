@@ -928,8 +928,9 @@ package lul_tb_review_tests_pkg;
   // stale third-pass entry in the barrel build leaves the other third result,
   // which repeats the good first one, so the step is voted. In the end-cap
   // build the stale R equals neither first result, so the road is aborted as
-  // a double fault. A lost flag edge may end correct, voted or aborted with
-  // its flag. A late h7 load reaches one pass of one step and is voted or
+  // a double fault. The flags are held in three copies, each behind a gate
+  // of its own, so a lost edge of copy 0's flag gate is outvoted and the road
+  // ends correct. A late h7 load reaches one pass of one step and is voted or
   // masked. No case may give a wrong word without a flag.
   class test_single_flop_gates extends lul_review_test;
     int reached[string];
@@ -966,7 +967,11 @@ package lul_tb_review_tests_pkg;
       lul_decision_t w;
 
       read_faults(prior);
-      if (third) arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, 3);
+      // The third pass follows an upset of the stored first result of unit 3
+      // (A1 or P1) in slot 0, not of a product, because the activation masks
+      // a product upset for some hit data and the full compare never misses a
+      // stored one.
+      if (third) arm(0, FtResult, FmLoad, 0, 0, 22 * 3 + 9, -1, 0, -1, -1, 3);
       arm_gate(1, target, index, unit, delay, copy, mode);
       one_road();
       if (third) disarm(0);
@@ -1034,7 +1039,7 @@ package lul_tb_review_tests_pkg;
         gate_road({group, ", 40 cycles on"}, group, FtResultGate, buffer, 3, 40, 0, 0, 1'b0, 0);
       end
 
-      // third-pass buffers, after a first-pass upset of unit 3
+      // third-pass buffers, after an upset of the stored first result of unit 3
       for (int buffer = 2; buffer < 2 + third_buffers; buffer++) begin
         string group = $sformatf("third-pass buffer %0d", buffer);
         int    outcome = (env.copies == 2) ? 1 : 2;
@@ -1044,12 +1049,13 @@ package lul_tb_review_tests_pkg;
                   outcome);
       end
 
-      // flag gate at a first result, around the commit and in a third pass
-      gate_road("flags, first pass", "flags", FtFlagsGate, 0, 1, 0, 0, 0, 1'b0, 3);
+      // flag gate of copy 0 at a first result, around the commit and in a
+      // third pass
+      gate_road("flags, first pass", "flags", FtFlagsGate, 0, 1, 0, 0, 0, 1'b0, 0);
       for (int delay = 0; delay < 4; delay++)
         gate_road($sformatf("flags, %0d cycles after unit 7 of the second result", delay),
-                  "flags", FtFlagsGate, 1, 7, delay, 0, 0, 1'b0, 3);
-      gate_road("flags, third pass", "flags", FtFlagsGate, 2, 0, 0, 0, 0, 1'b1, 3);
+                  "flags", FtFlagsGate, 1, 7, delay, 0, 0, 1'b0, 0);
+      gate_road("flags, third pass", "flags", FtFlagsGate, 2, 0, 0, 0, 0, 1'b1, 1);
 
       // late h7 load of each datapath
       for (int copy = 0; copy < env.copies; copy++) begin
