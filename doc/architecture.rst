@@ -447,17 +447,17 @@ edge of one copy's gate leaves one copy stale, and the vote hides it until the
 next load rewrites that copy.
 
 The enables of the buffer and entry gates come from the result valid and tag of
-one copy. The entry write condition and the
-written flag are formed from the same accepted result as the buffer gate enable,
-so an upset of the copy's result valid or tag can never clock an entry without
-setting its flag, or set a flag without its entry. It drops, repeats or
-misplaces a result of that copy. A dropped first-pass result leaves its buffer
-unfilled, the step is rerun and the vote takes the other first result. A
-misplaced unit is found the same way. In the barrel build a dropped third-pass result of one copy
-is covered by the third result of the other copy. A dropped third-pass result in
-the end-cap build needs a second upset in the same step, because the third pass
-only follows a mismatch, and it ends in a double fault. An upset of the gate
-latches themselves gives extra edges only, which the hold multiplexers absorb.
+one copy. The entry write condition and the written flag are formed from the same
+accepted result as the buffer gate enable, so an upset of the copy's result valid
+or tag can never clock an entry without setting its flag, or set a flag without
+its entry. It drops, repeats or misplaces a result of that copy. A dropped
+first-pass result leaves its buffer unfilled, the step is rerun and the vote takes
+the other first result. A misplaced unit is found the same way. In the barrel
+build a dropped third-pass result of one copy is covered by the third result of
+the other copy. A dropped third-pass result in the end-cap build needs a second
+upset in the same step, because the third pass only follows a mismatch, and it
+ends in a double fault. An upset of the gate latches themselves gives extra edges
+only, which the hold multiplexers absorb.
 
 A valid flop of a copy's pipeline that flips to 1 in an idle cycle sends the
 last bundle through again with its held tag. A repeat of unit 0 to 6 rewrites
@@ -598,12 +598,12 @@ state of every unit is held in ``lul_tmr_reg``, with the committed state, the
 slot headers and records, the bank pointer, ENABLE and THRESHOLD. Every step is
 compared in full. The scrubber walks both parameter banks.
 
-Some registers carry no protection, because an upset there is rare and its
-effect bounded, or ends in a flag: the road builder's per-road hit counters,
-shift registers and write-out window bounds, the crossing of the newest hit of
-each layer, the register file's staged bytes, counters and status, the I2C
-target, and the port and CRC registers of the parameter store. They are drawn in the upset campaign like
-every other flop.
+Some registers carry no protection, because an upset there is rare and its effect
+bounded, or ends in a flag: the road builder's per-road hit counters, shift
+registers and write-out window bounds, the crossing of the newest hit of each
+layer, the register file's staged bytes, counters and status, the I2C target, and
+the port and CRC registers of the parameter store. They are drawn in the upset
+campaign like every other flop.
 
 5. Slow control
 ===============
