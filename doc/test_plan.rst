@@ -720,9 +720,10 @@ The engine unit test passes with both bind files on both simulators with seed
 1 (2374 checks on the event-driven simulator, 2370 on Verilator), and on the
 event-driven simulator with seeds 2 and 3. With the due verdicts, the retire
 turn and the closing results repeated in idle cycles (fault kind 16), it passes
-on the event-driven simulator with seed 1 (2402 checks, 7 and 12 repeated
-results in the two builds), and fails with 15 errors when the fault manager
-and the slots take every verdict as before. With B set
+with seed 1 on the event-driven simulator (2402 checks, 7 and 12 repeated
+results in the two builds) and on Verilator (2393 checks, 7 and 9 repeated
+results). On the event-driven simulator it fails with 15 errors when the fault
+manager and the slots take every verdict as before. With B set
 to 10 in a copy of ``lul_sequencer_sva.sv``, ``p_step_bound`` fails on the
 event-driven simulator, which shows that the bind is active.
 
