@@ -423,6 +423,8 @@ package lul_tb_review_tests_pkg;
 
     function new(lul_env env);
       super.new(env);
+      // the road writes over I2C are what the test times
+      env.front_door = 1'b1;
     endfunction
 
     // 24 layers on the current window of the road, 3 on the other one and 5
@@ -481,6 +483,8 @@ package lul_tb_review_tests_pkg;
   class test_refresh_collision extends lul_review_test;
     function new(lul_env env);
       super.new(env);
+      // the road writes over I2C are what the test times
+      env.front_door = 1'b1;
     endfunction
 
     task automatic start_in_phase(int phase);
