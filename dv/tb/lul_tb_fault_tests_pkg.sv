@@ -674,30 +674,48 @@ package lul_tb_fault_tests_pkg;
       env.drain(3000);
     endtask
 
-    // A straw bit of an event buffer: the event is discarded with a loss
-    task automatic event_straw();
-      longint at;
-      int     crossing;
-      int     first = env.sb.words.size();
+    // Straw bits of an event buffer. One flipped bit is corrected and the
+    // road's word is the model's. Two flipped bits of one hit discard the
+    // event with a loss, which a single bit did before the buffers had a
+    // SECDED code (interface section 4.5).
+    task automatic event_straw(bit twice);
+      longint      at;
+      int          crossing;
+      int          first = env.sb.words.size();
+      int          straw_bit = $bits(lul_event_hit_t) * FaultLayer + 13;
+      int unsigned earlier;
       int unsigned parity;
+      env.read_counter(RegEventParity, earlier);
       send_road(road_a, 32, 6, 0, at);
       crossing = env.crossing_at(at);
-      arm(0, FtEventHit, FmMatch, 0, 0, $bits(lul_event_hit_t) * FaultLayer + 13, -1,
+      arm(0, FtEventHit, FmMatch, 0, 0, straw_bit, twice ? straw_bit - 1 : -1,
           longint'(crossing));
       wait_applied(0, 200, "event buffer");
       disarm(0);
-      forget(crossing);
-      env.sb.note_loss(env.cycle, 1'b1);
+      if (twice) begin
+        forget(crossing);
+        env.sb.note_loss(env.cycle, 1'b1);
+      end
       env.drain(3000);
-      lul_log::check(env.sb.words.size() == first, "a word came from an event with a parity error");
       env.read_counter(RegEventParity, parity);
-      lul_log::check(parity == 1, $sformatf("EVENT_PARITY %0d after one event upset", parity));
-      one_road(road_b);
-      lul_log::check(last_word().flags.loss, "no loss flag after the discarded event");
+      if (twice) begin
+        lul_log::check(env.sb.words.size() == first,
+                       "a word came from an event with a double error");
+        lul_log::check(parity == earlier + 1, $sformatf(
+                       "EVENT_PARITY %0d after a double event upset, %0d before", parity, earlier));
+        one_road(road_b);
+        lul_log::check(last_word().flags.loss, "no loss flag after the discarded event");
+      end else begin
+        lul_log::check(env.sb.words.size() == first + 1 && last_word().flags == '0,
+                       "single event upset: no clean word for the road");
+        lul_log::check(parity == earlier, $sformatf(
+                       "EVENT_PARITY %0d after a single event upset, %0d before", parity, earlier));
+      end
     endtask
 
     // A header mask bit or a record bit of a waiting candidate: the road is
-    // aborted with input_error
+    // aborted with input_error. The header needs a second flipped bit since
+    // the headers have a SECDED code (interface section 4.5).
     task automatic queue_entry(bit record);
       longint        at;
       int            crossing;
@@ -718,7 +736,7 @@ package lul_tb_fault_tests_pkg;
             + 2, -1, (longint'(expected[11:0]) << 18) | (longint'(road_a) << 12) | crossing, -1,
             -1, layer % RecordsPerWord);
       end else
-        arm(0, FtHeader, FmMatch, 0, 0, 18 + 31, -1, (longint'(road_a) << 12) | crossing);
+        arm(0, FtHeader, FmMatch, 0, 0, 18 + 31, 18 + 30, (longint'(road_a) << 12) | crossing);
       wait_applied(0, 400, record ? "queue record" : "queue header");
       disarm(0);
       env.drain(3000);
@@ -728,6 +746,31 @@ package lul_tb_fault_tests_pkg;
       env.read_counter(RegInputError, inputs);
       lul_log::note($sformatf("%s upset: %s, INPUT_ERROR %0d", record ? "record" : "header",
                               word_text(last_word()), inputs));
+    endtask
+
+    // One flipped header bit of a waiting candidate, the mask, the crossing
+    // or a check bit, is corrected and the road's word is the model's.
+    task automatic queue_header_single(int bit_a);
+      longint      at;
+      int          crossing;
+      bit   [31:0] valid;
+      lul_hit_t    hits  [Layers];
+      int unsigned earlier;
+      int unsigned inputs;
+      int          first = env.sb.words.size();
+      env.read_counter(RegInputError, earlier);
+      road_hits(road_a, AllLayers, valid, hits);
+      crossing = env.crossing_ahead(6);
+      at = env.schedule_event(crossing, valid, hits);
+      arm(0, FtHeader, FmMatch, 0, 0, bit_a, -1, (longint'(road_a) << 12) | crossing);
+      wait_applied(0, 400, "queue header");
+      disarm(0);
+      env.drain(3000);
+      env.read_counter(RegInputError, inputs);
+      lul_log::check(env.sb.words.size() == first + 1 && last_word().flags == '0, $sformatf(
+                     "header bit %0d upset: no clean word for the road", bit_a));
+      lul_log::check(inputs == earlier, $sformatf(
+                     "INPUT_ERROR %0d after a single header upset, %0d before", inputs, earlier));
     endtask
 
     // drop the expected words of a crossing
@@ -797,7 +840,8 @@ package lul_tb_fault_tests_pkg;
     task automatic body();
       start_up();
       env.expect_count("EVENT_PARITY", 1, 1);
-      event_straw();
+      event_straw(1'b0);
+      event_straw(1'b1);
       finish_checks();
     endtask
   endclass
@@ -809,6 +853,9 @@ package lul_tb_fault_tests_pkg;
     task automatic body();
       start_up();
       env.expect_count("INPUT_ERROR", 2, 2);
+      queue_header_single(18 + 31);
+      queue_header_single(3);
+      queue_header_single($bits(lul_header_t) + 2);
       queue_entry(1'b0);
       queue_entry(1'b1);
       one_road(road_b);
@@ -831,7 +878,9 @@ package lul_tb_fault_tests_pkg;
     endtask
   endclass
 
-  // DR-03: a FIFO crossing field, an event straw field and a queue record
+  // DR-03: a FIFO crossing field, an event straw field and a queue record.
+  // The event needs two flipped straw bits to be discarded, since the event
+  // buffers have a SECDED code.
   class test_dr03_buffers extends lul_buffer_test;
     function new(lul_env env);
       super.new(env);
@@ -842,7 +891,7 @@ package lul_tb_fault_tests_pkg;
       env.expect_count("EVENT_PARITY", 1, 1);
       env.expect_count("INPUT_ERROR", 1, 1);
       fifo_entry();
-      event_straw();
+      event_straw(1'b1);
       queue_entry(1'b1);
       for (int i = 0; i < 4; i++) one_road((i % 2) ? road_b : road_a);
       finish_checks();
@@ -1028,6 +1077,43 @@ package lul_tb_fault_tests_pkg;
     endtask
   endclass
 
+  // The data root and each copy root of the road builder and the candidate
+  // pool are flipped while the clock is high, during a road and between
+  // roads. A root that opens gives an extra edge that the hold multiplexers
+  // absorb, one that closes shortens a pulse, so every word must be the
+  // model's without a flag.
+  class test_root_gate_upset extends lul_fault_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      longint at;
+      int     edges = env.vif.gate_edges;
+      start_up();
+      for (int g = 0; g < 8; g++) begin
+        lul_fault_target_e target = (g < 2) ? FtGateLatch : FtTmrGate;
+        int index = (g < 2) ? 5 + g : 4 + (g - 2) / 3;
+        int copy = (g < 2) ? 0 : (g - 2) % 3;
+        for (int when = 0; when < 3; when++) begin
+          int first = env.sb.words.size();
+          send_road(road_a, 32, 3, 0, at);
+          env.wait_until(at + 40 + 97 * when);
+          arm(0, target, FmNow, copy, index, 0);
+          wait_applied(0, 4, "root gate latch");
+          disarm(0);
+          env.drain(3000);
+          lul_log::check(env.sb.words.size() == first + 1, $sformatf(
+                         "root gate %0d: %0d words for one road", g, env.sb.words.size() - first));
+        end
+      end
+      lul_log::note($sformatf("%0d copy-root upsets found their root closed",
+                              env.vif.gate_edges - edges));
+      for (int i = 0; i < 4; i++) one_road((i % 2) ? road_b : road_a);
+      finish_checks();
+    endtask
+  endclass
+
   // ==========================================================================
   // Factory
   // ==========================================================================
@@ -1117,6 +1203,10 @@ package lul_tb_fault_tests_pkg;
         end
         "gate_latch_upset": begin
           test_gate_latch_upset test = new(env);
+          return test;
+        end
+        "root_gate_upset": begin
+          test_root_gate_upset test = new(env);
           return test;
         end
         default: return null;

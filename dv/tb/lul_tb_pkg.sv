@@ -113,17 +113,19 @@ package lul_tb_pkg;
     FtBusy,          // copy: TMR copy, pool busy bits
     FtFifoEntry,     // FaultLayer FIFO entry holding the hit in value
     FtFifoHead,      // FaultLayer registered head
-    FtEventHit,      // event buffer holding the crossing in value
-    FtHeader,        // pool header of value = {road, crossing}
+    FtEventHit,      // event buffer holding the crossing in value, bits as in lul_event_t
+    FtHeader,        // pool header of value = {road, crossing}, bits as in lul_header_t
     FtRecord,        // record word index of that pool entry
     FtOutQueue,      // output queue entry index places behind the oldest
     FtRoadEntry,     // road-table entry FaultRoad
     FtConfig,        // committed configuration
-    FtGateLatch,     // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy
+    FtGateLatch,     // index 0 road builder, 1 and 2 banks, 3 MAC, 4 activation of copy,
+                     // 5 road builder data root, 6 pool data root
     FtHeadFlags,     // copy: TMR copy, FaultLayer head flags, bit 0 match, 1 uncorrectable
     FtBuilderBusy,   // copy: TMR copy, road builder busy state
     FtLaneInput,     // copy: datapath, index: lane register 0 to 11
-    FtTmrGate        // copy: TMR copy, gate latch of index 0 counter, 1 pool busy, 2 and 3 slot control
+    FtTmrGate        // copy: TMR copy, gate latch of index 0 counter, 1 pool busy, 2 and 3 slot control,
+                     // 4 road builder copy root, 5 pool copy root
   } lul_fault_target_e;
 
   typedef enum int {

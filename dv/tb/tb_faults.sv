@@ -30,6 +30,11 @@
 `define LUL_REFRESH     `LUL_DUT.refresh_count_q
 `define LUL_RESET_SYNC  `LUL_DUT.u_reset_sync
 `define LUL_GATE_ROAD   `LUL_DUT.u_road_builder.u_clock_gate.enable_q
+`define LUL_GATE_ROAD_CLK `LUL_DUT.u_road_builder.u_clock_gate.clk_i
+`define LUL_ROOT_ROAD   `LUL_DUT.u_road_builder.u_root_gate.enable_q
+`define LUL_ROOT_POOL   `LUL_DUT.u_candidate_queue.u_root_gate.enable_q
+`define LUL_COPY_ROOT_ROAD `LUL_DUT.u_road_builder.g_copy_root
+`define LUL_COPY_ROOT_POOL `LUL_DUT.u_candidate_queue.g_copy_root
 `define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
 `define LUL_GATE_BANK1  `LUL_DUT.u_param_store.g_bank[1].u_bank_clock_gate.enable_q
 `define LUL_GATE_MAC0   `LUL_DUT.g_copy[0].u_mac_clock_gate.enable_q
@@ -170,8 +175,8 @@ module tb_faults
       FtBusy:      `LUL_BUSY[copy] = value[$bits(`LUL_BUSY[0])-1:0];
       FtFifoEntry: `LUL_LAYER.storage_q[index] = value[HitCodeBits-1:0];
       FtFifoHead:  `LUL_LAYER.head_code_q = value[HitCodeBits-1:0];
-      FtEventHit:  `LUL_EVENT[index] = value[$bits(lul_event_t)-1:0];
-      FtHeader:    `LUL_HEADER[index] = value[$bits(lul_header_t)-1:0];
+      FtEventHit:  `LUL_EVENT[index] = value[$bits(`LUL_EVENT[0])-1:0];
+      FtHeader:    `LUL_HEADER[index] = value[$bits(`LUL_HEADER[0])-1:0];
       FtRecord:    `LUL_RECORDS[index] = value[$bits(lul_record_word_t)-1:0];
       FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
       FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
@@ -257,7 +262,8 @@ module tb_faults
         if (`LUL_LAYER.storage_q[e][31:0] == value[31:0]) return e;
       FtEventHit:
       for (int b = 0; b < 2; b++)
-        if (`LUL_EVENT[b].crossing == value[CrossingWidth-1:0] && `LUL_EVENT[b].mask != '0) return b;
+        if (`LUL_EVENT[b].data.crossing == value[CrossingWidth-1:0] && `LUL_EVENT[b].data.mask != '0)
+          return b;
       FtHeader: return header_entry(value);
       FtRecord: return record_word(ch);
       FtOutQueue:
@@ -391,7 +397,11 @@ module tb_faults
   endfunction
 
   // A gate latch is upset while the clock is high and the latch holds, so
-  // an enable that goes high gives the gated clock an extra rising edge
+  // an enable that goes high gives the gated clock an extra rising edge. A
+  // leaf gate behind a closed root sees no rising clock and stays
+  // transparent, so an upset there is overwritten at once. The simulator
+  // would keep the flipped value until the enable changes, so such a latch
+  // is left alone and the upset is still counted as applied.
   always @(posedge vif.clk) begin
     for (int ch = 0; ch < 4; ch++) begin
       if (vif.fault_request[ch] !== 1'b1 || vif.fault_target[ch] != FtGateLatch) continue;
@@ -399,9 +409,13 @@ module tb_faults
       armed[ch] = 1'b1;
       #1;
       case (vif.fault_index[ch])
-        0: `LUL_GATE_ROAD = !`LUL_GATE_ROAD;
+        0:
+        if (`LUL_GATE_ROAD_CLK) `LUL_GATE_ROAD = !`LUL_GATE_ROAD;
+        else $display("NOTE    [hook cycle %0d] road builder gate latch transparent", cycle);
         1: `LUL_GATE_BANK0 = !`LUL_GATE_BANK0;
         2: `LUL_GATE_BANK1 = !`LUL_GATE_BANK1;
+        5: `LUL_ROOT_ROAD = !`LUL_ROOT_ROAD;
+        6: `LUL_ROOT_POOL = !`LUL_ROOT_POOL;
 `ifdef LUL_ENDCAP
         3: `LUL_GATE_MAC0 = !`LUL_GATE_MAC0;
         default: `LUL_GATE_ACT0 = !`LUL_GATE_ACT0;
@@ -422,21 +436,27 @@ module tb_faults
 
   // the same for the gate of one copy of a TMR register
   bit was_open;
+  bit transparent;
   always @(posedge vif.clk) begin
     for (int ch = 0; ch < 4; ch++) begin
       if (vif.fault_request[ch] !== 1'b1 || vif.fault_target[ch] != FtTmrGate) continue;
       if (armed[ch]) continue;
       armed[ch] = 1'b1;
       #1;
+      transparent = 1'b0;
       case (vif.fault_index[ch])
         0: was_open = flip_tmr_gate_counter(vif.fault_copy[ch]);
-        1: was_open = flip_tmr_gate_busy(vif.fault_copy[ch]);
+        1: was_open = flip_tmr_gate_busy(vif.fault_copy[ch], transparent);
         2: was_open = flip_tmr_gate_slot0(vif.fault_copy[ch]);
+        4: was_open = flip_copy_root(1'b0, vif.fault_copy[ch]);
+        5: was_open = flip_copy_root(1'b1, vif.fault_copy[ch]);
         default: was_open = flip_tmr_gate_slot1(vif.fault_copy[ch]);
       endcase
       $display("NOTE    [hook cycle %0d] upset gate latch of TMR register %0d copy %0d, %s", cycle,
-               vif.fault_index[ch], vif.fault_copy[ch], was_open ? "closed early" : "extra edge");
-      if (!was_open) vif.gate_edges++;
+               vif.fault_index[ch], vif.fault_copy[ch],
+               transparent ? "transparent behind a closed root" :
+               was_open ? "closed early" : "extra edge");
+      if (!was_open && !transparent) vif.gate_edges++;
       vif.fault_count[ch]++;
     end
   end
@@ -461,20 +481,57 @@ module tb_faults
     return old;
   endfunction
 
-  function automatic bit flip_tmr_gate_busy(int copy);
+  // The pool's copy gates sit behind its copy roots and are left alone while
+  // their root is closed, as the builder's gate latch is.
+  function automatic bit flip_tmr_gate_busy(int copy, output bit transparent);
     bit old;
     case (copy)
       0: begin
         old = `LUL_TMR_BUSY.g_copy[0].u_clock_gate.enable_q;
-        `LUL_TMR_BUSY.g_copy[0].u_clock_gate.enable_q = !old;
+        transparent = !`LUL_TMR_BUSY.g_copy[0].u_clock_gate.clk_i;
+        if (!transparent) `LUL_TMR_BUSY.g_copy[0].u_clock_gate.enable_q = !old;
       end
       1: begin
         old = `LUL_TMR_BUSY.g_copy[1].u_clock_gate.enable_q;
-        `LUL_TMR_BUSY.g_copy[1].u_clock_gate.enable_q = !old;
+        transparent = !`LUL_TMR_BUSY.g_copy[1].u_clock_gate.clk_i;
+        if (!transparent) `LUL_TMR_BUSY.g_copy[1].u_clock_gate.enable_q = !old;
       end
       default: begin
         old = `LUL_TMR_BUSY.g_copy[2].u_clock_gate.enable_q;
-        `LUL_TMR_BUSY.g_copy[2].u_clock_gate.enable_q = !old;
+        transparent = !`LUL_TMR_BUSY.g_copy[2].u_clock_gate.clk_i;
+        if (!transparent) `LUL_TMR_BUSY.g_copy[2].u_clock_gate.enable_q = !old;
+      end
+    endcase
+    return old;
+  endfunction
+
+  // copy root of the road builder (pool 0) or the candidate pool (pool 1)
+  function automatic bit flip_copy_root(bit pool, int copy);
+    bit old;
+    case ({pool, 2'(copy)})
+      3'b000: begin
+        old = `LUL_COPY_ROOT_ROAD[0].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_ROAD[0].u_copy_root_gate.enable_q = !old;
+      end
+      3'b001: begin
+        old = `LUL_COPY_ROOT_ROAD[1].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_ROAD[1].u_copy_root_gate.enable_q = !old;
+      end
+      3'b010: begin
+        old = `LUL_COPY_ROOT_ROAD[2].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_ROAD[2].u_copy_root_gate.enable_q = !old;
+      end
+      3'b100: begin
+        old = `LUL_COPY_ROOT_POOL[0].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_POOL[0].u_copy_root_gate.enable_q = !old;
+      end
+      3'b101: begin
+        old = `LUL_COPY_ROOT_POOL[1].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_POOL[1].u_copy_root_gate.enable_q = !old;
+      end
+      default: begin
+        old = `LUL_COPY_ROOT_POOL[2].u_copy_root_gate.enable_q;
+        `LUL_COPY_ROOT_POOL[2].u_copy_root_gate.enable_q = !old;
       end
     endcase
     return old;
