@@ -128,7 +128,7 @@ Test                             Checks
 ``config_parity_register``       a configuration register failing its parity
 ``lapped_crossings``             crossings closed without an event
 ``gate_latch_upset``             clock-gate latches flipped while the clock is high
-``root_gate_upset``              data and copy roots of the road builder and the pool flipped while
+``builder_root_upset``           data and copy roots of the road builder and the pool flipped while
                                  the clock is high, every word exact
 ``third_pass_beside_issue``      a third pass in one slot while the other slot issues
 ``upset_header_event``           single and double upsets of a waiting pool header and an event buffer
