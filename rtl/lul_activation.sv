@@ -15,12 +15,12 @@ module lul_activation
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   refresh_i,
     input  issue_t                 sums_next_i,
     input  sums_t                  sums_i,
     input  lul_c_vec_t [Slots-1:0] c_committed_i,
     input  logic       [      7:0] threshold_i,
-    output result_t                result_o,
-    output logic                   busy_o
+    output result_t                result_o
 );
 
   // ==========================================================================
@@ -102,6 +102,32 @@ module lul_activation
   endfunction
 
   // ==========================================================================
+  // Roots
+  // ==========================================================================
+
+  // The data root feeds the digit and result gates, which open on the inputs alone. The result
+  // valid is voted and sits behind the copy roots, which stay open for the cycle that clears it.
+  logic       result_valid_q;
+  logic       root_clk;
+  logic [2:0] copy_root_clk;
+
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (sums_next_i.valid || sums_i.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (sums_i.valid || result_valid_q || refresh_i || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[copy])
+    );
+  end
+
+  // ==========================================================================
   // Committed c, one stage early
   // ==========================================================================
 
@@ -121,7 +147,7 @@ module lul_activation
   logic digits_clk;
 
   lul_clock_gate u_clock_gate_digits (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (sums_next_i.valid),
       .test_enable_i(1'b0),
       .clk_o        (digits_clk)
@@ -236,7 +262,6 @@ module lul_activation
   // V registers
   // ==========================================================================
 
-  logic                                     result_valid_q;
   lul_tag_t                                 result_tag_q;
   logic                                     result_param_error_q;
   digit_t                  [GateDigits-1:0] output_digits_q;
@@ -245,15 +270,25 @@ module lul_activation
   logic                    [ScoreWidth-1:0] score_q;
   logic                                     decision_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) result_valid_q <= 1'b0;
-    else if (sums_i.valid || result_valid_q) result_valid_q <= sums_i.valid;
-  end
+  // The result valid opens the fault manager's buffer gates, so it is voted like the MAC valids.
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
+  ) u_result_valid (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (sums_i.valid || result_valid_q),
+      .refresh_i (refresh_i),
+      .d_i       (sums_i.valid),
+      .q_o       (result_valid_q)
+  );
 
   logic result_clk;
 
   lul_clock_gate u_clock_gate_result (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (sums_i.valid),
       .test_enable_i(1'b0),
       .clk_o        (result_clk)
@@ -270,8 +305,6 @@ module lul_activation
       decision_q           <= decision_d;
     end
   end
-
-  assign busy_o = result_valid_q;
 
   // ==========================================================================
   // V stage: hidden output
@@ -335,6 +368,8 @@ module lul_activation
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The disable condition reads the asynchronous reset as data, which is harmless in
   // simulation-only code.
@@ -398,5 +433,6 @@ module lul_activation
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_o.valid |-> !$isunknown(result_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -16,6 +16,7 @@ module lul_mac_array
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   refresh_i,
     input  issue_t                 issue_i,
     input  lul_x_vec_t             x_i,
     input  lul_h_vec_t [Slots-1:0] h_committed_i,
@@ -26,8 +27,7 @@ module lul_mac_array
     input  fetch_rsp_t             fetch_i,
     // verilator lint_on UNUSEDSIGNAL
     output issue_t                 sums_next_o,
-    output sums_t                  sums_o,
-    output logic                   busy_o
+    output sums_t                  sums_o
 );
 
   // ==========================================================================
@@ -169,10 +169,80 @@ module lul_mac_array
   end
 
   // ==========================================================================
+  // Stage valids and roots
+  // ==========================================================================
+
+  // The valids and the late h7 load open clock gates, so they are voted. One upset copy changes
+  // no gate and no result, and is written over at the next load or refresh.
+  typedef struct packed {
+    logic late_hidden;
+    logic out_valid;
+    logic sum_valid;
+    logic mul_valid;
+  } stage_valid_t;
+
+  stage_valid_t stage_valid_d;
+  stage_valid_t stage_valid_q;
+  logic         mul_valid_q;
+  logic         sum_valid_q;
+  logic         out_valid_q;
+  logic         late_hidden_q;
+  logic         in_flight;
+  logic         root_clk;
+  logic [2:0]   copy_root_clk;
+
+  assign mul_valid_q   = stage_valid_q.mul_valid;
+  assign sum_valid_q   = stage_valid_q.sum_valid;
+  assign out_valid_q   = stage_valid_q.out_valid;
+  assign late_hidden_q = stage_valid_q.late_hidden;
+  assign in_flight     = issue_i.valid || mul_valid_q || sum_valid_q || out_valid_q;
+
+  // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
+  // so the step's first multiply cycle reads it from there and the lane register takes it then.
+  // This keeps the forwarding multiplexers out of the activation stage.
+  always_comb begin
+    stage_valid_d.mul_valid   = issue_i.valid;
+    stage_valid_d.sum_valid   = mul_valid_q;
+    stage_valid_d.out_valid   = sum_valid_q;
+    stage_valid_d.late_hidden = issue_i.valid && issue_i.tag.step_first
+                                && (issue_i.tag.h_src == HSrcLatest);
+  end
+
+  // The data root feeds the stage gates, which all open on an issue or a valid.
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (issue_i.valid || mul_valid_q || sum_valid_q || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (in_flight || refresh_i || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[copy])
+    );
+  end
+
+  lul_tmr_reg #(
+      .T         (stage_valid_t),
+      .ResetValue(stage_valid_t'('0)),
+      .CopyClocks(1'b1)
+  ) u_stage_valid (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (in_flight),
+      .refresh_i (refresh_i),
+      .d_i       (stage_valid_d),
+      .q_o       (stage_valid_q)
+  );
+
+  // ==========================================================================
   // I stage: lane multipliers
   // ==========================================================================
 
-  logic                    mul_valid_q;
   lul_tag_t                mul_tag_q;
   logic                    mul_param_error_q;
   weight_t                 lane_weight_q     [ Lanes];
@@ -182,15 +252,10 @@ module lul_mac_array
   activation_t             lane_activation   [ Lanes];
   product_t                product_d         [ Lanes];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) mul_valid_q <= 1'b0;
-    else if (issue_i.valid || mul_valid_q) mul_valid_q <= issue_i.valid;
-  end
-
   logic multiply_clk;
 
   lul_clock_gate u_clock_gate_multiply (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (issue_i.valid),
       .test_enable_i(1'b0),
       .clk_o        (multiply_clk)
@@ -206,20 +271,8 @@ module lul_mac_array
     end
   end
 
-  // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
-  // so the step's first multiply cycle reads it from there and the lane register takes it then.
-  // This keeps the forwarding multiplexers out of the activation stage.
-  logic        late_hidden_q;
   activation_t late_hidden_value;
   activation_t multiply_activation[Inputs];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) late_hidden_q <= 1'b0;
-    else if (issue_i.valid || mul_valid_q) begin
-      late_hidden_q <= issue_i.valid && issue_i.tag.step_first
-                       && (issue_i.tag.h_src == HSrcLatest);
-    end
-  end
 
   assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
 
@@ -232,7 +285,7 @@ module lul_mac_array
   assign lanes_load = issue_i.valid && issue_i.tag.step_first;
 
   lul_clock_gate u_clock_gate_lanes (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (lanes_load || late_hidden_q),
       .test_enable_i(1'b0),
       .clk_o        (lanes_clk)
@@ -268,7 +321,6 @@ module lul_mac_array
   // M stage: adder trees and un-rotation
   // ==========================================================================
 
-  logic                               sum_valid_q;
   lul_tag_t                           sum_tag_q;
   logic                               sum_param_error_q;
   product_t                           product_q         [Lanes];
@@ -279,15 +331,10 @@ module lul_mac_array
   logic     [InputDigits-1:0][2:0]    input_digits_d;
   logic     [SigWidth+1:0]            input_word;  // i as a signed word, a zero below
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sum_valid_q <= 1'b0;
-    else if (mul_valid_q || sum_valid_q) sum_valid_q <= mul_valid_q;
-  end
-
   logic sum_clk;
 
   lul_clock_gate u_clock_gate_sum (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (mul_valid_q),
       .test_enable_i(1'b0),
       .clk_o        (sum_clk)
@@ -354,21 +401,15 @@ module lul_mac_array
   // Sum registers
   // ==========================================================================
 
-  logic out_valid_q;
   lul_tag_t out_tag_q;
   logic out_param_error_q;
   gate_t [Gates-1:0] gate_q;
   logic [InputDigits-1:0][2:0] input_digits_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_valid_q <= 1'b0;
-    else if (sum_valid_q || out_valid_q) out_valid_q <= sum_valid_q;
-  end
-
   logic out_clk;
 
   lul_clock_gate u_clock_gate_out (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (sum_valid_q),
       .test_enable_i(1'b0),
       .clk_o        (out_clk)
@@ -392,25 +433,11 @@ module lul_mac_array
   end
 
   // ==========================================================================
-  // Busy
-  // ==========================================================================
-
-  logic busy_q;
-  logic busy_d;
-
-  assign busy_d = issue_i.valid || mul_valid_q || sum_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) busy_q <= 1'b0;
-    else if (busy_d || busy_q) busy_q <= busy_d;
-  end
-
-  assign busy_o = busy_q;
-
-  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   logic activation_loaded_q;
 
@@ -434,9 +461,10 @@ module lul_mac_array
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_i.valid && !issue_i.tag.step_first |-> issue_i.tag.pass == lanes_pass_q);
 
-  busy_matches_stages :
+  // Every stage gate sits behind the data root, so the root must be open when one of them is.
+  stage_gates_under_root :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_o == (mul_valid_q || sum_valid_q || out_valid_q));
+    lanes_load || late_hidden_q || mul_valid_q || sum_valid_q |-> u_root_gate.enable_i);
 
   issue_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i.valid |-> !$isunknown(
@@ -460,5 +488,6 @@ module lul_mac_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) sums_o.valid |-> !$isunknown(sums_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

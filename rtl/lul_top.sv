@@ -315,20 +315,7 @@ module lul_top
   lul_result_t  [Copies-1:0]            results;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    logic mac_clk;
-    logic mac_busy;
-    logic activation_clk;
-    logic activation_busy;
-
-    // Coarse gates, closed while no issue is in flight. They open in reset as well, because
-    // the valid flops behind them are cleared by it.
-    lul_clock_gate u_mac_clock_gate (
-      .clk_i        (clk_i),
-      .enable_i     (issue.valid | mac_busy | !rst_n),
-      .test_enable_i(1'b0),
-      .clk_o        (mac_clk)
-    );
-
+    // Each unit builds its own roots from the free clock and wakes on its inputs.
     lul_mac_array #(
       .Cfg        (Cfg),
       .issue_t    (lul_issue_t),
@@ -336,8 +323,9 @@ module lul_top
       .fetch_rsp_t(lul_fetch_rsp_t),
       .sums_t     (lul_sums_t)
     ) u_mac_array (
-      .clk_i        (mac_clk),
+      .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .refresh_i    (refresh),
       .issue_i      (issue),
       .x_i          (x_vec),
       .h_committed_i(h_committed),
@@ -345,15 +333,7 @@ module lul_top
       .fetch_o      (fetch_req[copy]),
       .fetch_i      (fetch_rsp[copy]),
       .sums_next_o  (sums_next[copy]),
-      .sums_o       (sums[copy]),
-      .busy_o       (mac_busy)
-    );
-
-    lul_clock_gate u_activation_clock_gate (
-      .clk_i        (clk_i),
-      .enable_i     (sums_next[copy].valid | sums[copy].valid | activation_busy | !rst_n),
-      .test_enable_i(1'b0),
-      .clk_o        (activation_clk)
+      .sums_o       (sums[copy])
     );
 
     lul_activation #(
@@ -362,14 +342,14 @@ module lul_top
       .sums_t  (lul_sums_t),
       .result_t(lul_result_t)
     ) u_activation (
-      .clk_i        (activation_clk),
+      .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .refresh_i    (refresh),
       .sums_next_i  (sums_next[copy]),
       .sums_i       (sums[copy]),
       .c_committed_i(c_committed),
       .threshold_i  (config_q.threshold),
-      .result_o     (results[copy]),
-      .busy_o       (activation_busy)
+      .result_o     (results[copy])
     );
   end
 

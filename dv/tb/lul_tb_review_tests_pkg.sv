@@ -929,8 +929,9 @@ package lul_tb_review_tests_pkg;
   // which repeats the good first one, so the step is voted. In the end-cap
   // build the stale R equals neither first result, so the road is aborted as
   // a double fault. A lost flag edge may end correct, voted or aborted with
-  // its flag. A late h7 load reaches one pass of one step and is voted or
-  // masked. No case may give a wrong word without a flag.
+  // its flag. The late h7 load is voted in the MAC array, so a lost or added
+  // load in one copy of its register is masked and gives no mismatch. No case
+  // may give a wrong word without a flag.
   class test_single_flop_gates extends lul_review_test;
     int reached[string];
 
@@ -953,7 +954,7 @@ package lul_tb_review_tests_pkg;
     endtask
 
     // outcome: 0 voted or masked, 1 voted, 2 aborted as a double fault, 3 any
-    // flagged outcome
+    // flagged outcome, 4 masked
     task automatic gate_road(string label, string group, lul_gate_target_e target, int index,
                              int unit, int delay, int copy, int mode, bit third, int outcome);
       int unsigned   prior[bit [15:0]];
@@ -1013,6 +1014,10 @@ package lul_tb_review_tests_pkg;
                          w.score == 0 && !w.decision, $sformatf(
                          "%s: expected one mismatch aborted as a double fault", label));
         end
+        4: begin
+          lul_log::check(mismatch == 0 && !w.flags.corrected && !w.flags.uncorrectable,
+                         $sformatf("%s: expected no mismatch", label));
+        end
         default: ;
       endcase
     endtask
@@ -1054,12 +1059,12 @@ package lul_tb_review_tests_pkg;
       // late h7 load of each datapath
       for (int copy = 0; copy < env.copies; copy++) begin
         string group = $sformatf("late h7 of copy %0d", copy);
-        gate_road({group, ", first load dropped"}, group, FtLateHidden, 0, 0, 0, copy, 0, 1'b0, 0);
-        gate_road({group, ", sixth load dropped"}, group, FtLateHidden, 0, 0, 5, copy, 0, 1'b0, 0);
+        gate_road({group, ", first load dropped"}, group, FtLateHidden, 0, 0, 0, copy, 0, 1'b0, 4);
+        gate_road({group, ", sixth load dropped"}, group, FtLateHidden, 0, 0, 5, copy, 0, 1'b0, 4);
         gate_road({group, ", load added 2 cycles on"}, group, FtLateHidden, 0, 0, 2, copy, 1,
-                  1'b0, 0);
+                  1'b0, 4);
         gate_road({group, ", load added 5 cycles on"}, group, FtLateHidden, 0, 0, 5, copy, 1,
-                  1'b0, 0);
+                  1'b0, 4);
       end
 
       foreach (reached[group])

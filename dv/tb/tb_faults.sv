@@ -32,14 +32,16 @@
 `define LUL_GATE_ROAD   `LUL_DUT.u_road_builder.u_clock_gate.enable_q
 `define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
 `define LUL_GATE_BANK1  `LUL_DUT.u_param_store.g_bank[1].u_bank_clock_gate.enable_q
-`define LUL_GATE_MAC0   `LUL_DUT.g_copy[0].u_mac_clock_gate.enable_q
-`define LUL_GATE_MAC1   `LUL_DUT.g_copy[1].u_mac_clock_gate.enable_q
-`define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
-`define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
+`define LUL_GATE_MAC0   `LUL_MAC0.u_root_gate.enable_q
+`define LUL_GATE_MAC1   `LUL_MAC1.u_root_gate.enable_q
+`define LUL_GATE_ACT0   `LUL_ACT0.u_root_gate.enable_q
+`define LUL_GATE_ACT1   `LUL_ACT1.u_root_gate.enable_q
 `define LUL_HEAD_FLAGS  `LUL_LAYER.u_head_flags.copy_q
 `define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_buffers.copy_q
 `define LUL_LANES0      `LUL_MAC0.input_activation_q
 `define LUL_LANES1      `LUL_MAC1.input_activation_q
+`define LUL_LATE0       `LUL_MAC0.u_stage_valid
+`define LUL_LATE1       `LUL_MAC1.u_stage_valid
 `define LUL_TMR_COUNTER `LUL_DUT.u_ingest.u_counter
 `define LUL_TMR_BUSY    `LUL_DUT.u_candidate_queue.u_busy
 `define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
@@ -297,6 +299,10 @@ module tb_faults
       if (quiet_cycles == 0) begin
         $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
         $asserton(0, `LUL_LAYER.u_head_flags);
+        $asserton(0, `LUL_LATE0);
+`ifndef LUL_ENDCAP
+        $asserton(0, `LUL_LATE1);
+`endif
       end
     end
   end
@@ -688,6 +694,10 @@ module tb_faults
     endcase
   endtask
 
+  // The late h7 load is one bit of the voted stage valids. A lost or added
+  // load is an upset of copy 0 of that bit, which the vote hides.
+  localparam int LateBit = 3;
+
   function automatic bit late_hidden(int copy);
 `ifdef LUL_ENDCAP
     return `LUL_MAC0.late_hidden_q;
@@ -698,11 +708,18 @@ module tb_faults
 
   function automatic void flip_late_hidden(int copy);
 `ifdef LUL_ENDCAP
-    `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
+    $assertoff(0, `LUL_LATE0);
+    `LUL_LATE0.copy_q[0][LateBit] = !`LUL_LATE0.copy_q[0][LateBit];
 `else
-    if (copy == 0) `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
-    else `LUL_MAC1.late_hidden_q = !`LUL_MAC1.late_hidden_q;
+    if (copy == 0) begin
+      $assertoff(0, `LUL_LATE0);
+      `LUL_LATE0.copy_q[0][LateBit] = !`LUL_LATE0.copy_q[0][LateBit];
+    end else begin
+      $assertoff(0, `LUL_LATE1);
+      `LUL_LATE1.copy_q[0][LateBit] = !`LUL_LATE1.copy_q[0][LateBit];
+    end
 `endif
+    quiet_cycles = 3;
   endfunction
 
   // Late h7 load of datapath fault_copy. With fault_bit 0 the load seen for

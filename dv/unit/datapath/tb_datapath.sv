@@ -91,21 +91,12 @@ module tb_datapath;
   lul_issue_t                      sums_next;
   lul_sums_t                       sums;
   lul_result_t                     result;
-  logic                            mac_clk;
-  logic                            mac_busy;
-  logic                            activation_clk;
-  logic                            activation_busy;
-
-  lul_clock_gate u_mac_clock_gate (
-      .clk_i        (clk),
-      .enable_i     (issue.valid | mac_busy | !rst_n),
-      .test_enable_i(1'b0),
-      .clk_o        (mac_clk)
-  );
+  logic                            refresh;
 
   lul_mac_array u_mac_array (
-      .clk_i        (mac_clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .refresh_i    (refresh),
       .issue_i      (issue),
       .x_i          (x_vec),
       .h_committed_i(h_committed),
@@ -113,26 +104,18 @@ module tb_datapath;
       .fetch_o      (fetch_req),
       .fetch_i      (fetch_rsp),
       .sums_next_o  (sums_next),
-      .sums_o       (sums),
-      .busy_o       (mac_busy)
-  );
-
-  lul_clock_gate u_activation_clock_gate (
-      .clk_i        (clk),
-      .enable_i     (sums_next.valid | sums.valid | activation_busy | !rst_n),
-      .test_enable_i(1'b0),
-      .clk_o        (activation_clk)
+      .sums_o       (sums)
   );
 
   lul_activation u_activation (
-      .clk_i        (activation_clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .refresh_i    (refresh),
       .sums_next_i  (sums_next),
       .sums_i       (sums),
       .c_committed_i(c_committed),
       .threshold_i  (threshold),
-      .result_o     (result),
-      .busy_o       (activation_busy)
+      .result_o     (result)
   );
 
   // ==========================================================================
@@ -660,6 +643,43 @@ module tb_datapath;
   end
 
   // ==========================================================================
+  // Refresh and upsets of one valid copy
+  // ==========================================================================
+
+  // One copy of a voted valid is flipped only while all copies agree, so the
+  // vote must hide every flip and no check may see it. The copies' own
+  // assertion would report a flip that lands after a load.
+  int unsigned cover_copy_upset = 0;
+
+  initial begin
+    $assertoff(0, u_mac_array.u_stage_valid);
+    $assertoff(0, u_activation.u_result_valid);
+  end
+
+  always @(negedge clk) begin
+    int              copy;
+    logic [2:0][3:0] stage_valids;
+    logic [2:0]      result_valids;
+
+    refresh <= rst_n && ($urandom_range(0, 31) == 0);
+    if (rst_n && $urandom_range(0, 15) == 0) begin
+      copy          = $urandom_range(0, 2);
+      stage_valids  = u_mac_array.u_stage_valid.copy_q;
+      result_valids = u_activation.u_result_valid.copy_q;
+      if ($urandom_range(0, 1) == 0) begin
+        if (stage_valids[0] == stage_valids[1] && stage_valids[1] == stage_valids[2]) begin
+          u_mac_array.u_stage_valid.copy_q[copy] =
+              stage_valids[copy] ^ (4'd1 << $urandom_range(0, 3));
+          cover_copy_upset++;
+        end
+      end else if (result_valids[0] == result_valids[1] && result_valids[1] == result_valids[2]) begin
+        u_activation.u_result_valid.copy_q[copy] = !result_valids[copy];
+        cover_copy_upset++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Checks of one cycle
   // ==========================================================================
 
@@ -704,14 +724,16 @@ module tb_datapath;
             "cycle %0d: fetch %h, expected row %0d", cycle, fetch_req, row));
     end
 
-    // busy flags
+    // roots open while a bundle is in flight
     result_due = (result_queue.size() != 0) && (result_queue[0].due == cycle);
-    check(mac_busy === (|issue_history), $sformatf("cycle %0d: MAC busy %b", cycle, mac_busy));
-    check(activation_busy === result_due, $sformatf(
-          "cycle %0d: activation busy %b", cycle, activation_busy));
+    check(u_mac_array.in_flight === (issue.valid || (|issue_history)), $sformatf(
+          "cycle %0d: MAC roots wake %b", cycle, u_mac_array.in_flight));
+    check(result.valid === result_due, $sformatf(
+          "cycle %0d: result valid %b", cycle, result.valid));
 
     // gate coverage
-    if (!(issue.valid || mac_busy)) cover_gate_closed++;
+    if (u_mac_array.g_copy_root[0].u_copy_root_gate.enable_i === 1'b0
+        && u_activation.g_copy_root[0].u_copy_root_gate.enable_i === 1'b0) cover_gate_closed++;
     if (issue.valid && idle_run >= 4) cover_issue_after_close++;
     idle_run = issue.valid ? 0 : idle_run + 1;
 
@@ -952,6 +974,7 @@ module tb_datapath;
     last_driven     = idle_entry(1'b0);
     c_announced     = '0;
 
+    refresh         = 1'b0;
     rst_n           = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -994,6 +1017,7 @@ module tb_datapath;
     check(cover_rotation_compare > 0, "no rotation group compared");
     check(cover_gate_closed > 0 && cover_issue_after_close > 0, "clock gate never closed");
     check(cover_lane_upset_seen > 0, "no lane register upset changed a sum");
+    check(cover_copy_upset > 0, "no valid copy upset");
 
     $display("coverage: sigmoid %0d/%0d/%0d/%0d tanh %0d/%0d/%0d/%0d", cover_sigmoid_edge_low,
              cover_sigmoid_edge_high, cover_sigmoid_below, cover_sigmoid_above,
@@ -1010,6 +1034,7 @@ module tb_datapath;
              cover_gate_closed, cover_issue_after_close);
     $display("coverage: lane upsets %0d, %0d of them changed a sum", cover_lane_upset,
              cover_lane_upset_seen);
+    $display("coverage: valid copy upsets %0d", cover_copy_upset);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
