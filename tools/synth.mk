@@ -50,3 +50,23 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	fi
 	@grep -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/$*/synth.log || true
 	$(SYNTH_PYTHON) syn/report.py --build $* --dir $(SYNTH_DIR)/$*
+
+# -----------------------------------------------------------------------------
+# One engine unit alone, for the unit power runs
+# -----------------------------------------------------------------------------
+
+# A unit takes its file list from syn/ and its kept modules from SYNTH_UNIT_KEEP.
+SYNTH_UNIT_LIST  ?= syn/lul_$*.f
+
+.PHONY: synth-unit-mac_array
+synth-unit-mac_array: synth-unit-%:
+	@mkdir -p $(SYNTH_DIR)/unit-$*
+	@rm -f $(SYNTH_DIR)/unit-$*/timing.rpt $(SYNTH_DIR)/unit-$*/cells.rpt $(SYNTH_DIR)/unit-$*/lul_$*.v
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" \
+	SYNTH_UNIT_LIST=$(SYNTH_UNIT_LIST) SYNTH_UNIT_KEEP="$(SYNTH_UNIT_KEEP)" SYNTH_UNIT_SDC=syn/lul_unit.sdc \
+	  $(SYNTH) tools/synth_unit.tcl lul_$* $(SYNTH_DIR)/unit-$* > $(SYNTH_DIR)/unit-$*/synth.log 2>&1 \
+	  || (tail -40 $(SYNTH_DIR)/unit-$*/synth.log; echo "synthesis of lul_$* failed"; exit 1)
+	@if grep -q '\[SDC-' $(SYNTH_DIR)/unit-$*/synth.log; then \
+	  grep '\[SDC-' $(SYNTH_DIR)/unit-$*/synth.log; echo "constraints of lul_$* not applied"; exit 1; \
+	fi
+	@grep -m1 'slack' $(SYNTH_DIR)/unit-$*/timing.rpt
