@@ -380,6 +380,39 @@ power-%: synth-%
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS),idle roads)
 
 # -----------------------------------------------------------------------------
+# Power of the MAC array alone, outside CI
+# -----------------------------------------------------------------------------
+
+# Generated roads with the trained weights run through the RTL and the netlist
+# of the unit alone, which must give the same sums. The lanes and adder trees
+# are kept as modules in that netlist, so their energy can be read per issue.
+UNIT_POWER_DIR    = $(POWER_DIR)/unit-mac_array
+UNIT_POWER_ROADS ?= 16
+SYNTH_UNIT_KEEP   = lul_lane_multiplier lul_row_sum lul_clock_gate
+UNIT_POWER_ARGS   = +WEIGHTS=dv/tests/cases/weights.hex +OPERANDS=$(UNIT_POWER_DIR)/operands.txt
+
+.PHONY: power-unit-mac_array
+power-unit-mac_array: synth-unit-mac_array
+	@mkdir -p $(UNIT_POWER_DIR)
+	@rm -f $(UNIT_POWER_DIR)/*
+	$(PYTHON) dv/power/lul_mac_operands.py --weights dv/tests/cases/weights.hex \
+	  --roads $(UNIT_POWER_ROADS) --out $(UNIT_POWER_DIR)/operands.txt
+	$(SIM) -f syn/lul_mac_array.f dv/power/tb_mac_power.sv $(SIM_TOP) tb_mac_power $(UNIT_POWER_ARGS) \
+	  > $(UNIT_POWER_DIR)/rtl.log 2>&1 || { tail -20 $(UNIT_POWER_DIR)/rtl.log; exit 1; }
+	$(SIM) $(SIM_GATE) rtl/lul_pkg.sv $(SYNTH_DIR)/unit-mac_array/lul_mac_array.v $(POWER_MODELS) \
+	  dv/power/tb_mac_power.sv $(SIM_TOP) tb_mac_power $(UNIT_POWER_ARGS) +VCD=$(UNIT_POWER_DIR)/run.vcd \
+	  > $(UNIT_POWER_DIR)/gate.log 2>&1 || { tail -20 $(UNIT_POWER_DIR)/gate.log; exit 1; }
+	@rtl=$$(grep '^CHECKSUM' $(UNIT_POWER_DIR)/rtl.log); gate=$$(grep '^CHECKSUM' $(UNIT_POWER_DIR)/gate.log); \
+	if [ -z "$$rtl" ] || [ "$$rtl" != "$$gate" ]; then \
+	  echo "sums of the netlist differ from the RTL: '$$gate', '$$rtl'"; exit 1; fi
+	POWER_LIBS_TYP="$(POWER_LIBS_TYP)" POWER_NETLIST=$(SYNTH_DIR)/unit-mac_array/lul_mac_array.v \
+	POWER_TOP=lul_mac_array POWER_SDC=syn/lul_unit.sdc POWER_VCD=$(UNIT_POWER_DIR)/run.vcd \
+	POWER_SCOPE=tb_mac_power/u_dut POWER_OUT=$(UNIT_POWER_DIR)/run \
+	  $(STA) -no_init -exit dv/power/lul_unit_power.tcl > $(UNIT_POWER_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(UNIT_POWER_DIR)/sta.log; exit 1; }
+	$(PYTHON) dv/power/lul_unit_power.py --dir $(UNIT_POWER_DIR)
+
+# -----------------------------------------------------------------------------
 # Power of the routed netlist, outside CI
 # -----------------------------------------------------------------------------
 

@@ -311,10 +311,15 @@ module lul_mac_array
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      product_d[l] = lane_weight_q[l] * lane_activation[l];
-    end
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    lul_lane_multiplier #(
+        .WeightWidth    (WeightWidth),
+        .ActivationWidth(ActWidth)
+    ) u_multiplier (
+        .weight_i    (lane_weight_q[l]),
+        .activation_i(lane_activation[l]),
+        .product_o   (product_d[l])
+    );
   end
 
   // ==========================================================================
