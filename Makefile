@@ -388,7 +388,7 @@ power-%: synth-%
 # are kept as modules in that netlist, so their energy can be read per issue.
 UNIT_POWER_DIR    = $(POWER_DIR)/unit-mac_array
 UNIT_POWER_ROADS ?= 16
-SYNTH_UNIT_KEEP   = lul_lane_multiplier lul_row_sum lul_clock_gate
+SYNTH_UNIT_KEEP   = lul_booth_rows lul_row_csa lul_row_sum lul_clock_gate
 UNIT_POWER_ARGS   = +WEIGHTS=dv/tests/cases/weights.hex +OPERANDS=$(UNIT_POWER_DIR)/operands.txt
 
 .PHONY: power-unit-mac_array

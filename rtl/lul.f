@@ -5,8 +5,10 @@ rtl/prim/lul_clock_gate.sv
 rtl/prim/lul_sync.sv
 rtl/prim/lul_reset_sync.sv
 rtl/prim/lul_tmr_reg.sv
+rtl/prim/lul_row_csa.sv
 rtl/prim/lul_row_sum.sv
-rtl/prim/lul_lane_multiplier.sv
+rtl/prim/lul_booth_digits.sv
+rtl/prim/lul_booth_rows.sv
 rtl/prim/lul_secded_enc.sv
 rtl/prim/lul_secded_dec.sv
 rtl/prim/lul_crc16.sv

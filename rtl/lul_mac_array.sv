@@ -42,14 +42,26 @@ module lul_mac_array
 
   typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ActWidth-1:0] activation_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic [ProductWidth-1:0] row_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef logic [SigWidth-1:0] gate_t;
 
-  // Product rows enter the trees zero-extended with their sign bit inverted, which adds 2^17 per
-  // row. The bias row takes the sum of these back, so only the bias sign reaches the upper columns.
-  localparam sum_t TreeCorrection = -(sum_t'(Inputs) <<< (ProductWidth - 1));
+  // The Booth rows of a lane enter the trees zero-extended with their sign bits inverted, which
+  // adds 2^(9+2j) for digit j. The bias row takes the sum of these back over all inputs, so only
+  // the bias sign reaches the upper columns.
+  localparam int unsigned Digits = ActWidth / 2;
+  localparam int unsigned LaneRows = Digits + 1;
+
+  function automatic sum_t tree_correction();
+    sum_t correction = '0;
+    for (int unsigned j = 0; j < Digits; j++) begin
+      correction -= sum_t'(Inputs) <<< (WeightWidth + 1 + 2 * j);
+    end
+    return correction;
+  endfunction
+
+  localparam sum_t TreeCorrection = tree_correction();
 
   localparam sum_t SigmoidEdge = sum_t'(1) <<< (SigFrac - 1);  // z of 2, hardsigmoid at 1
   localparam sum_t TanhEdge = sum_t'(1) <<< TanhFrac;
@@ -240,17 +252,19 @@ module lul_mac_array
   );
 
   // ==========================================================================
-  // I stage: lane multipliers
+  // I stage: Booth rows and lane-group trees
   // ==========================================================================
 
-  lul_tag_t                mul_tag_q;
-  logic                    mul_param_error_q;
-  weight_t                 lane_weight_q     [ Lanes];
-  logic        [Gates-1:0] lane_shift_q;
-  activation_t             input_activation_q[Inputs];
-  weight_t                 mul_bias_q        [ Gates];
-  activation_t             lane_activation   [ Lanes];
-  product_t                product_d         [ Lanes];
+  lul_tag_t                      mul_tag_q;
+  logic                          mul_param_error_q;
+  weight_t                       lane_weight_q     [ Lanes];
+  activation_t                   input_activation_q[Inputs];
+  weight_t                       mul_bias_q        [ Gates];
+  logic        [  Digits-1:0][2:0] lane_digits       [ Lanes];
+  row_t        [LaneRows-1:0]    lane_rows         [ Lanes];
+  sum_t        [         1:0]    csa_pair_d        [ Gates];
+
+  (* keep *) logic [Inputs-1:0][Gates-1:0] lane_shift_q;
 
   logic multiply_clk;
 
@@ -266,19 +280,20 @@ module lul_mac_array
       mul_tag_q         <= issue_i.tag;
       mul_param_error_q <= fetch_i.error;
       lane_weight_q     <= lane_weight_d;
-      lane_shift_q      <= lane_shift_d;
       mul_bias_q        <= group_bias_d;
     end
   end
 
   activation_t late_hidden_value;
-  activation_t multiply_activation[Inputs];
 
   assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
 
   // Lane registers load in the first cycle of every pass. The end-cap build thus gives pass 1
   // its own copy of x and h, read again from the record and the committed h, so an upset of a
-  // lane register reaches one pass only and shows up in the compare.
+  // lane register reaches one pass only and shows up in the compare. The rotation is held for a
+  // pass too, and its lane shifts load here, one set per input, because a single set fanned out
+  // to all 120 selects of the rotation put the multiply stage past the clock. The sets are equal,
+  // so they carry a keep attribute, which stops synthesis from merging them back into one.
   logic lanes_load;
   logic lanes_clk;
 
@@ -292,43 +307,92 @@ module lul_mac_array
   );
 
   always_ff @(posedge lanes_clk) begin
-    if (lanes_load) input_activation_q <= input_activation;
-    else if (late_hidden_q) input_activation_q[Inputs-1] <= late_hidden_value;
+    if (lanes_load) begin
+      input_activation_q <= input_activation;
+      lane_shift_q       <= {Inputs{lane_shift_d}};
+    end else if (late_hidden_q) begin
+      input_activation_q[Inputs-1] <= late_hidden_value;
+    end
   end
+
+  // The inputs are recoded from their registers, and the late h7 from the result buffer beside
+  // them, so the late select acts on digits and no recoding follows it.
+  logic [Digits-1:0][2:0] activation_digits[Inputs];
+  logic [Digits-1:0][2:0] late_digits;
+  logic [Digits-1:0][2:0] multiply_digits[Inputs];
+
+  for (genvar k = 0; k < Inputs; k++) begin : g_input_digits
+    lul_booth_digits #(
+        .Width(ActWidth)
+    ) u_digits (
+        .value_i (input_activation_q[k]),
+        .digits_o(activation_digits[k])
+    );
+  end
+
+  lul_booth_digits #(
+      .Width(ActWidth)
+  ) u_late_digits (
+      .value_i (late_hidden_value),
+      .digits_o(late_digits)
+  );
 
   always_comb begin
-    multiply_activation = input_activation_q;
-    if (late_hidden_q) multiply_activation[Inputs-1] = late_hidden_value;
+    multiply_digits = activation_digits;
+    if (late_hidden_q) multiply_digits[Inputs-1] = late_digits;
   end
 
-  // rotate activations onto lanes
+  // rotate digits onto lanes
   always_comb begin
     for (int unsigned k = 0; k < Inputs; k++) begin
       for (int unsigned m = 0; m < Gates; m++) begin
-        lane_activation[Gates*k+m] = lane_shift_q[m] ? multiply_activation[next_input(k)] :
-            multiply_activation[k];
+        lane_digits[Gates*k+m] = lane_shift_q[k][m] ? multiply_digits[next_input(k)] :
+            multiply_digits[k];
       end
     end
   end
 
+  // The activation is the recoded operand of each lane, so only the weights switch its rows.
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    lul_lane_multiplier #(
+    lul_booth_rows #(
         .WeightWidth    (WeightWidth),
         .ActivationWidth(ActWidth)
-    ) u_multiplier (
-        .weight_i    (lane_weight_q[l]),
-        .activation_i(lane_activation[l]),
-        .product_o   (product_d[l])
+    ) u_rows (
+        .weight_i(lane_weight_q[l]),
+        .digits_i(lane_digits[l]),
+        .rows_o  (lane_rows[l])
+    );
+  end
+
+  // The rows of a lane group are reduced to carry-save form ahead of the register, which then
+  // holds two words per tree in place of twelve products.
+  for (genvar m = 0; m < Gates; m++) begin : g_group
+    logic [Inputs*LaneRows-1:0][SumWidth-1:0] group_rows;
+
+    always_comb begin
+      for (int unsigned k = 0; k < Inputs; k++) begin
+        for (int unsigned j = 0; j < LaneRows; j++) begin
+          group_rows[LaneRows*k+j] = SumWidth'(lane_rows[Gates*k+m][j]);
+        end
+      end
+    end
+
+    lul_row_csa #(
+        .Width(SumWidth),
+        .Rows (Inputs * LaneRows)
+    ) u_csa (
+        .rows_i(group_rows),
+        .pair_o(csa_pair_d[m])
     );
   end
 
   // ==========================================================================
-  // M stage: adder trees and un-rotation
+  // M stage: final adders and un-rotation
   // ==========================================================================
 
   lul_tag_t                           sum_tag_q;
   logic                               sum_param_error_q;
-  product_t                           product_q         [Lanes];
+  sum_t     [1:0]                     csa_pair_q        [Gates];
   weight_t                            sum_bias_q        [Gates];
   logic     [Gates-1:0][SumWidth-1:0] group_sum;
   logic     [Gates-1:0][SumWidth-1:0] gate_sum_d;
@@ -349,7 +413,7 @@ module lul_mac_array
     if (mul_valid_q) begin
       sum_tag_q         <= mul_tag_q;
       sum_param_error_q <= mul_param_error_q;
-      product_q         <= product_d;
+      csa_pair_q        <= csa_pair_d;
       sum_bias_q        <= mul_bias_q;
     end
   end
@@ -357,19 +421,17 @@ module lul_mac_array
   // Each tree sums a fixed lane group and the gate order is restored after it, so a rotated
   // pass moves every gate onto another tree and a stuck tree shows up as a mismatch.
   for (genvar m = 0; m < Gates; m++) begin : g_tree
-    logic [Inputs:0][SumWidth-1:0] tree_rows;
+    logic [2:0][SumWidth-1:0] tree_rows;
 
     always_comb begin
-      for (int unsigned k = 0; k < Inputs; k++) begin
-        tree_rows[k] = SumWidth'({!product_q[Gates*k+m][ProductWidth-1],
-                                  product_q[Gates*k+m][ProductWidth-2:0]});
-      end
-      tree_rows[Inputs] = (sum_t'(sum_bias_q[m]) <<< BiasShift) + TreeCorrection;
+      tree_rows[0] = csa_pair_q[m][0];
+      tree_rows[1] = csa_pair_q[m][1];
+      tree_rows[2] = (sum_t'(sum_bias_q[m]) <<< BiasShift) + TreeCorrection;
     end
 
     lul_row_sum #(
         .Width(SumWidth),
-        .Rows (Inputs + 1)
+        .Rows (3)
     ) u_sum (
         .rows_i(tree_rows),
         .sum_o (group_sum[m])

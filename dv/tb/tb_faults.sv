@@ -60,19 +60,21 @@ module tb_faults
   // Register access by target
   // --------------------------------------------------------------------------
 
+  // The products of a lane group are held as two carry-save words of its
+  // tree, so a product target reaches the sum word of the tree of its lane.
   function automatic vector_t peek(int target, int copy, int index);
     case (target)
       FtParamWord: return vector_t'(`LUL_BANK[copy][index]);
 `ifdef LUL_ENDCAP
-      FtProduct:    return vector_t'(`LUL_MAC0.product_q[index]);
+      FtProduct:    return vector_t'(`LUL_MAC0.csa_pair_q[index%Gates][0]);
       FtLaneWeight: return vector_t'(`LUL_MAC0.lane_weight_q[index]);
       FtGateSum:    return vector_t'(`LUL_MAC0.gate_q);
       FtCell:       return vector_t'(`LUL_ACT0.cell_q);
       FtOutputGate: return vector_t'(`LUL_ACT0.output_digits_q);
 `else
       FtProduct:
-      return copy == 0 ? vector_t'(`LUL_MAC0.product_q[index]) :
-          vector_t'(`LUL_MAC1.product_q[index]);
+      return copy == 0 ? vector_t'(`LUL_MAC0.csa_pair_q[index%Gates][0]) :
+          vector_t'(`LUL_MAC1.csa_pair_q[index%Gates][0]);
       FtLaneWeight:
       return copy == 0 ? vector_t'(`LUL_MAC0.lane_weight_q[index]) :
           vector_t'(`LUL_MAC1.lane_weight_q[index]);
@@ -127,15 +129,15 @@ module tb_faults
     case (target)
       FtParamWord: `LUL_BANK[copy][index] = value[CodeBits-1:0];
 `ifdef LUL_ENDCAP
-      FtProduct:    `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
+      FtProduct:    `LUL_MAC0.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
       FtLaneWeight: `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
       FtGateSum:    `LUL_MAC0.gate_q = value[Gates*SumWidth-1:0];
       FtCell:       `LUL_ACT0.cell_q = value[CellWidth-1:0];
       FtOutputGate: `LUL_ACT0.output_digits_q = value[SigWidth-1:0];
 `else
       FtProduct:
-      if (copy == 0) `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
-      else `LUL_MAC1.product_q[index] = value[ProductWidth-1:0];
+      if (copy == 0) `LUL_MAC0.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
+      else `LUL_MAC1.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
       FtLaneWeight:
       if (copy == 0) `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
       else `LUL_MAC1.lane_weight_q[index] = value[WeightWidth-1:0];

@@ -119,6 +119,54 @@ module tb_datapath;
   );
 
   // ==========================================================================
+  // Booth digits and rows of a lane against the product, all operand pairs
+  // ==========================================================================
+
+  localparam int BoothRows = ActWidth / 2 + 1;
+
+  logic signed [ WeightWidth-1:0]                       sweep_weight;
+  logic signed [    ActWidth-1:0]                       sweep_activation;
+  logic        [BoothRows-1:0][WeightWidth+ActWidth-1:0] sweep_rows;
+  int unsigned                                          sweep_pairs = 0;
+
+  logic        [BoothRows-2:0][2:0]                      sweep_digits;
+
+  lul_booth_digits #(
+      .Width(ActWidth)
+  ) u_booth_digits (
+      .value_i (sweep_activation),
+      .digits_o(sweep_digits)
+  );
+
+  lul_booth_rows #(
+      .WeightWidth    (WeightWidth),
+      .ActivationWidth(ActWidth)
+  ) u_booth_rows (
+      .weight_i(sweep_weight),
+      .digits_i(sweep_digits),
+      .rows_o  (sweep_rows)
+  );
+
+  // The rows carry 2^(9+2j) for every digit j on top of the product.
+  initial begin
+    logic [WeightWidth+ActWidth-1:0] total;
+    for (int w = 0; w < (1 << WeightWidth); w++) begin
+      for (int a = 0; a < (1 << ActWidth); a++) begin
+        sweep_weight     = WeightWidth'(w);
+        sweep_activation = ActWidth'(a);
+        #1;
+        total = '0;
+        for (int j = 0; j < BoothRows; j++) total += sweep_rows[j];
+        for (int j = 0; j < BoothRows - 1; j++) total -= 18'(1) << (WeightWidth + 1 + 2 * j);
+        check(total == 18'(sweep_weight * sweep_activation), $sformatf(
+              "Booth rows of %0d x %0d give %0d", sweep_weight, sweep_activation,
+              $signed(total)));
+        sweep_pairs++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Parameter rows and fetch responder
   // ==========================================================================
 
@@ -1018,6 +1066,7 @@ module tb_datapath;
     check(cover_gate_closed > 0 && cover_issue_after_close > 0, "clock gate never closed");
     check(cover_lane_upset_seen > 0, "no lane register upset changed a sum");
     check(cover_copy_upset > 0, "no valid copy upset");
+    check(sweep_pairs == 1 << (WeightWidth + ActWidth), "Booth rows not swept over all pairs");
 
     $display("coverage: sigmoid %0d/%0d/%0d/%0d tanh %0d/%0d/%0d/%0d", cover_sigmoid_edge_low,
              cover_sigmoid_edge_high, cover_sigmoid_below, cover_sigmoid_above,
@@ -1035,6 +1084,7 @@ module tb_datapath;
     $display("coverage: lane upsets %0d, %0d of them changed a sum", cover_lane_upset,
              cover_lane_upset_seen);
     $display("coverage: valid copy upsets %0d", cover_copy_upset);
+    $display("coverage: Booth rows checked for %0d operand pairs", sweep_pairs);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
