@@ -312,6 +312,29 @@ Lane l = 4k + g serves gate g and input k. A rotation r moves product p to lane
 (p - r) mod 48. Because neighbouring lanes belong to different gates, a stuck lane
 lands on another gate after a rotation, and its error can be outvoted.
 
+A lane does not resolve its product. Each of the 12 lane inputs is recoded from
+its register into five radix-4 Booth digits (``lul_booth_digits``), and the late
+h7 beside them, and the digits are rotated onto the lanes. A lane selects one
+row of 0, 1 or 2 times its weight per digit (``lul_booth_rows``), inverted for a
+negative digit. The activation is held for the whole step, so the digits stand
+still and only the weight switches the rows from one issue to the next. The late
+h7 select acts on digits, so no recoding follows it in the multiply stage. The weights stay in two's complement, so a
+weight of -128 needs no special case. Each row enters its tree with its sign bit
+inverted and without sign extension, and one more row holds the +1 of the
+negative digits. The rows of a lane add up to the product plus 2^(9+2j) for
+every digit j, and the bias row of each tree takes the sum of these constants
+over its 12 lanes back. The upper columns of a tree therefore follow the sign of
+the bias alone. The unit test compares the digits and rows of every pair of
+weight and activation (2^18 pairs) with their product.
+
+The 72 rows of a lane group are reduced to two words in carry-save form within
+the multiply stage, and the register ahead of the accumulate stage holds these
+two words per tree (``csa_pair_q``) in place of 12 products. The accumulate stage
+sums them with the bias row in its prefix adder. A tree's register holds 48 bits
+where the products took 216, which gives most of the saving in energy (power
+estimate, section 3.3). A stuck bit of that register reaches one tree, which a
+rotation moves onto another gate like a stuck lane.
+
 3.2 Pipeline
 ------------
 
@@ -322,9 +345,9 @@ which the sequencer presents the bundle.
 Cycle    Stage                 Work
 =======  ====================  ====================================================================
 t        fetch                 row read of the bank flops, per-copy SECDED decode, rotation
-t+1      multiply              48 products of 8 x 10 bits
-t+2      accumulate            four 13-row sums, un-rotation, hardsigmoid and hardtanh, digits of i,
-                               the unit's committed c picked and recoded
+t+1      multiply              Booth rows of 48 lanes, each tree's 72 rows reduced to two words
+t+2      accumulate            two words and the bias summed per tree, un-rotation, hardsigmoid
+                               and hardtanh, digits of i, the unit's committed c picked and recoded
 t+3      cell                  f x c and i x g in one sum with the rounding constant, c saturated and
                                clipped for the hidden product, digits of o
 t+4      hidden                o x clip(c), rounded h written to the result buffer
@@ -333,6 +356,9 @@ t+5      compare               full compare of both buffers and commit
 
 The lane inputs (x0 to x3 and h0 to h7) load unrotated into 12 registers in the
 first cycle of every pass, and the rotation is applied at the multiplier inputs.
+The rotation is held for a pass, so its lane shifts load with the lane registers,
+one set of four per input. A single set drove all 120 selects, and synthesis
+buffered that net into a chain of about 5 ns.
 Pass 0 of a running road takes h from the result buffer of the previous step. Pass
 1 of the end-cap build reads x again from the slot's record register and h from
 the committed state, which holds the previous step by then. An upset of a lane
@@ -357,8 +383,9 @@ Each multiplier of the cell and hidden stages adds one row per radix-4 digit of
 c, i or o. The digits are formed a stage ahead from registers, so these stages
 begin with the row selection. A row is added with its sign bit inverted and
 without sign extension, and a constant row holds the correction and the rounding
-half. The rows are summed in a carry-save tree of full adders ahead of one
-Kogge-Stone adder (``lul_row_sum``), which also sums the lane groups of the
+half. The rows are summed in a carry-save tree of full adders (``lul_row_csa``)
+ahead of one Kogge-Stone adder (``lul_row_sum``). The lane groups of the MAC
+array use the same tree in the multiply stage and the same adder in the
 accumulate stage. The prefix levels carry a keep attribute, because synthesis
 otherwise folds them into a carry chain wherever its layout estimate shows time
 to spare. Rounding adds half and clears the result LSB when the dropped bits come
@@ -368,42 +395,46 @@ A lone road takes one step every 11 cycles in the barrel build and every 19 in
 the end-cap build. With both slots busy, each step of one slot fills the idle
 cycles of the other.
 
-Each MAC array and activation unit sits behind a coarse gate that opens on an
-issue, on its own busy flop or in reset, because the valid flops behind it are
-cleared by the reset. Inside, every stage register group has a gate of its own,
-listed in the following table. The groups keep their load condition as a hold
-multiplexer, and the valid and busy flops stay on the coarse clock.
+Each MAC array and activation unit builds its own roots from the free clock. A
+data root (``u_root_gate``) feeds the stage gates of the following table, and
+three copy roots (``g_copy_root[k].u_copy_root_gate``) feed one copy each of the
+voted valids. The groups keep their load condition as a hold multiplexer.
 
 ===============================  ========================================  ==========================
 Group                            Gate opens on                             Gate instance
 ===============================  ========================================  ==========================
 Multiply stage (weights, tag)    an issue                                  ``u_clock_gate_multiply``
-Lane registers                   the first issue of a pass, the late h7    ``u_clock_gate_lanes``
-Accumulate stage (products)      multiply valid                            ``u_clock_gate_sum``
+Lane registers and lane shifts   the first issue of a pass, the late h7    ``u_clock_gate_lanes``
+Accumulate stage (words, bias)   multiply valid                            ``u_clock_gate_sum``
 Sum registers (gates, digits)    accumulate valid                          ``u_clock_gate_out``
 Digits of the committed c        the sums announcement                     ``u_clock_gate_digits``
 Cell and hidden stage            sums valid                                ``u_clock_gate_result``
 ===============================  ========================================  ==========================
 
-The product rows enter each adder tree zero-extended with their sign bit
-inverted, and the bias row carries the constant that takes the added 2^17 per
-row back. The upper columns of a tree therefore follow the sign of the bias
-alone and not that of every product, which saves switching with no change of
-the sum.
+The roots open on the terms of the following table. Every term is an input or a
+voted register of the unit, so no wake flop of its own is needed. Reset opens
+every root, so that the gate latches behind it hold a known value from the first
+falling edge.
 
-The valid, tag and late-h flops of a copy's pipeline (``mul_valid_q``,
-``sum_valid_q``, ``out_valid_q``, ``late_hidden_q`` and the result valid of the
-activation unit) are single flops, and several of them open clock gates. They
-need no vote, because each belongs to one copy (barrel) or to the pass under way
-(end-cap). An upset there gives a wrong, missing or extra result of that copy or
-pass only, which the compare of the step finds like any other wrong result. The
-late h7 load is an example. If ``late_hidden_q`` flips to 1, lane register 11
-takes the copy's own newest h7 in place of the value the pass needs. If it flips
-to 0, the lane keeps the older h7 loaded at the issue. Either way one copy or
-pass is wrong for the rest of the step, the step is rerun and the vote corrects
-it. The lane registers load again at the first issue of every pass, so the upset
-cannot reach the third pass. Only a second upset in that pass ends in a double
-fault.
+=========================  ======================================  ==================================
+Unit                       Data root opens on                      Copy roots open on
+=========================  ======================================  ==================================
+``lul_mac_array``          an issue, multiply or accumulate valid  an issue, any stage valid, refresh
+``lul_activation``         the sums announcement, sums valid       sums valid, result valid, refresh
+=========================  ======================================  ==================================
+
+The stage valids of the MAC array (``mul_valid_q``, ``sum_valid_q``,
+``out_valid_q``), its late h7 load (``late_hidden_q``) and the result valid of
+the activation unit open clock gates and roots, so they are held in
+``lul_tmr_reg`` (``u_stage_valid`` and ``u_result_valid``), each copy behind its
+copy root and a gate of its own. They load while a bundle is in flight and on
+the refresh strobe. An upset of one copy changes neither a gate nor a result, in
+either build, and is written over at the next load or refresh. The tags and data
+registers of the stages are single registers. They belong to one copy (barrel)
+or to the pass under way (end-cap), so an upset there gives a wrong result of
+that copy or pass only, which the compare of the step finds. The lane registers
+and lane shifts load again at the first issue of every pass, so such an upset
+cannot reach the third pass.
 
 3.3 Redundancy
 --------------
@@ -448,9 +479,10 @@ the end-cap build needs a second upset in the same step, because the third pass
 only follows a mismatch, and it ends in a double fault. An upset of the gate
 latches themselves gives extra edges only, which the hold multiplexers absorb.
 
-A repeated result is the one case that is not corrected. A valid flop of a
-copy's pipeline that flips to 1 in an idle cycle sends the last bundle through
-again with its held tag. A repeat of unit 0 to 6 rewrites its entry with the
+A repeated result is the one case that is not corrected. The valids of a copy's
+pipeline are voted, so one upset no longer repeats a result. Two upsets of one
+valid bit in different copies before its next load or refresh send the last
+bundle through again with its held tag. A repeat of unit 0 to 6 rewrites its entry with the
 same value. A repeat of unit 7 of the last pass, or of a head, also triggers a
 commit cycle that no step owes. The sequencer takes the unexpected verdict as
 lost state and aborts the road with its flag, and ignores it if the slot runs no
@@ -553,8 +585,9 @@ gate latch reloads the entry's own code word rather than the word being pushed.
 ``lul_reset_sync`` has three release chains fed by ``rst_ni`` and a majority gate,
 so one upset flop neither asserts nor holds the internal reset. Register groups
 load only on their enable. The MAC arrays, activation units and road builder sit
-behind coarse ``lul_clock_gate`` instances that close while nothing is in flight,
-and the engine's stage registers and result buffers have gates of their own.
+behind ``lul_clock_gate`` roots that close while nothing is in flight (the MAC
+arrays and activation units build their own, section 3.2), and the engine's stage
+registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
 them. They load on their enable and on a refresh strobe every 64 cycles. A load
 in a refresh cycle stores the new value, because the refresh writes the voted

@@ -255,6 +255,77 @@ power. Both limits are missed. The end-cap build and the routed netlist of
 this tree were not measured, so the figures of section 4 belong to the tree
 before these changes.
 
+3.3 MAC array alone
+-------------------
+
+The MAC arrays take most of the energy of a road, so they were measured alone
+with ``make power-unit-mac_array``, which runs outside CI. The target
+synthesizes the MAC array by itself at the slow corner (constraints
+``syn/lul_unit.sdc``), with the lane and adder-tree modules kept, so that their
+cells can be counted. A small testbench issues the steps of 16 roads of the
+accuracy generator with the trained weights (``dv/tests/cases/weights.hex``),
+two slots in turn, 8 issues a step and one for the head, as the sequencer does
+under full traffic. The lane inputs of every step come from the fixed-point
+model of the cell (``dv/power/lul_mac_operands.py``). The run covers 3,229
+cycles with 3,224 issues after 32 bundles of warm-up. It runs on the RTL and
+on the netlist, and the target fails unless both give the same sums. OpenSTA
+then reads the dump at the typical corner, and the figures are given per issue,
+which is one product per lane. Note that a lane of the unit netlist is not
+optimized across its module border as it is in the netlist of the whole block.
+
+The tree before the change formed a full product in every lane, registered the
+48 products and summed each lane group of 12 in the next stage. The variants of
+the following table were measured, each with the same target on a copy of the
+RTL. Only the last was built. The third keeps a sum and a carry word of 19 bits
+for each lane, the last reduces the rows of a whole lane group to one pair of
+words before the register.
+
+=========================================  ==========  ==========  ==========  ==========
+Variant                                    Lane, pJ    Tree, pJ    Unit, pJ    Unit slack
+=========================================  ==========  ==========  ==========  ==========
+Product by synthesis (before)              2.754       4.376       184.0       +2.64 ns
+Booth rows, product added in the lane      2.670       4.419       180.1       +0.83 ns
+Booth rows, carry-save words per lane      2.61        6.83        186.9       +1.43 ns
+Booth rows, carry-save words per tree      1.06        15.2        142.3       +1.39 ns
+=========================================  ==========  ==========  ==========  ==========
+
+A lane is counted with its registers: the weight register and, before the
+change, the product register. A tree is counted with everything between the
+lane registers and the gate sum that is not in a lane, which after the change
+takes the carry-save tree of the lane group, its register of two words and the
+final adder. The unit column is the whole MAC array of one copy, the stage
+registers and rotation included. The slack is that of the unit netlist at the
+slow corner without wires.
+
+Before the change, the registers of a lane took 1.75 pJ of its 2.75 pJ, and
+the 864 product flops alone 52 pJ of the 184 pJ of an issue, because they load
+in nearly every cycle under full traffic. Booth rows of the held activation take
+the multiplier from 1.00 to 0.90 pJ, but carry-save registers per lane add more
+flops than they save adders. Reducing a whole lane group to two words before the
+register leaves 192 register bits where there were 864 and takes the unit from
+184.0 to 142.3 pJ per issue (23%), so that change was built. The full adders
+move from the accumulate stage into the multiply stage. To keep their time, the
+12 lane inputs are recoded from their registers, the late h7 select acts on
+digits, and the lane shifts of the rotation are held once per input. A first
+form with one set of shifts and the select ahead of the recoding missed the
+clock in the unit netlist by 0.32 ns. The built form meets it with 1.39 ns to
+spare. A per-lane conversion of the weights to sign and
+magnitude was not measured and is not built.
+
+For the two copies of the barrel build, 257 issues a road give 94.6 nJ before
+and 73.1 nJ after, on these unit netlists. Synthesis of the whole barrel build
+gives a worst slack of +0.050 ns by its layout estimate (+0.001 ns before). In
+its netlist view no endpoint of a MAC array fails, but 26 endpoints of the
+sequencer and the parameter store miss by up to 0.655 ns (15 by up to 0.018 ns
+before), on paths from the candidate queue and the parameter port whose RTL
+did not change. The block was not measured again with ``make power`` after the
+change, so the figures of sections 3 and 3.2 belong to the tree before it.
+
+Operand isolation of the stages of the activation unit was not built. Those
+stages take their operands from registers that hold while their valid is low,
+and the unit drew 12.0 nJ of a road and 1.2 uW in idle for both copies (section
+3). No unit run of the activation unit was made.
+
 4. Routed netlist
 =================
 

@@ -90,7 +90,7 @@ Test                             Checks
 ``upset_third_pass``             an upset during the third pass of a step
 ``double_fault_step``            both first results of a step upset, road aborted
 ``double_fault_head``            both first results of the head upset, road aborted
-``stuck_lane``                   a product register held for many roads
+``stuck_lane``                   the carry-save sum register of a lane's tree held for many roads
 ``upset_tmr``                    one copy of a TMR register, masked
 ``tmr_refresh``                  a copy restored by the refresh strobe
 ``upset_param_scrub``            a weight word corrected on read and written back
@@ -129,7 +129,9 @@ Test           Units
 ``prim``       FIFO, SECDED, CRC, TMR register and synchronizers
 ``ingest``     ingest layer and aligner
 ``road``       road builder and candidate queue
-``datapath``   MAC array and activation against the fixed-point model
+``datapath``   MAC array and activation against the fixed-point model, Booth digits and
+               rows against the product for all 2^18 operand pairs, one copy of a voted
+               valid upset under traffic
 ``engine``     sequencer, sequencer slots and fault manager
 ``param``      parameter store, reload and scrubber
 ``i2c``        I2C target and register file
@@ -313,7 +315,8 @@ Files                         Selector                                Reason
                                                                       synthesized design
 ``rtl/lul_barrel.sv``,        ``*``                                   build wrappers, the testbench instantiates ``lul_top``
 ``rtl/lul_endcap.sv``                                                 directly
-``rtl/prim/lul_row_sum.sv``   ``function:rows_at,tree_levels``        constant functions, run only at elaboration
+``rtl/prim/lul_row_csa.sv``   ``function:rows_at,tree_levels``        constant functions, run only at elaboration
+``rtl/lul_mac_array.sv``      ``function:tree_correction``            constant function, run only at elaboration
 ``rtl/lul_activation.sv``     ``function:cell_constant,``             constant functions, run only at elaboration
                               ``hidden_constant``
 ``rtl/*.sv``                  ``if-return``                           Verilator 5.052 never counts this arm, the ``else`` arm
@@ -323,12 +326,10 @@ Files                         Selector                                Reason
 ``rtl/*.sv``                  ``gated-hold``                          the arm runs only on a clock edge that the gate's
                                                                       enable did not ask for, which takes an upset of the
                                                                       gate latch
-``rtl/lul_mac_array.sv``      ``hold:busy_q``                         the same for the gate of the MAC array in ``lul_top``,
-                                                                      which opens on an issue, ``busy_q`` or reset
 ``rtl/lul_param_store.sv``    ``guard:port_word,``                    word index guards, the register file passes window
                               ``scrub_q.read_word``                   bytes below 464 only, and the check and the scrubber
                                                                       count words 0 to 57 only
-``rtl/prim/lul_row_sum.sv``   ``guard:Rows``                          every row sum of the design has more than one row
+``rtl/prim/lul_row_csa.sv``   ``guard:Rows``                          every row sum of the design has more than one row
 ============================  ======================================  ==========================================================
 
 Note that the ``if``-``return`` rule rests on a small module run under Verilator

@@ -217,12 +217,12 @@ manager, the MAC trees and the parameter store's scrubber.
   aborts the road as uncorrectable and counts DOUBLE_FAULT (4 of 5 cases of
   `single_flop_gates`), where the end-cap build corrects it. The interface
   allows the abort, but a single upset then costs the road.
-- A valid flop of one datapath copy that flips to 1 in an idle cycle repeats
-  the copy's last result. After unit 7 of a step or after a head this opens a
-  commit cycle that no step owes, and the sequencer aborts the road with its
-  flag instead of correcting it (architecture, section 3.3). No test drives
-  this case. The sequencer's record register is not gated, because its gate
-  broke timing.
+- The valids of a datapath copy are voted, but two upsets of one valid bit in
+  different copies before its next load or refresh repeat the copy's last
+  result. After unit 7 of a step or after a head this opens a commit cycle
+  that no step owes, and the sequencer aborts the road with its flag instead of
+  correcting it (architecture, section 3.3). No test drives this case. The
+  sequencer's record register is not gated, because its gate broke timing.
 - The short upset campaign (500 per build, `make upsets-short`) of this tree
   ends at 98.60% correct on the barrel build, below the 99% of the
   requirements, with no silent wrong word. Of the 7 upsets that did not end
@@ -242,9 +242,9 @@ manager, the MAC trees and the parameter store's scrubber.
   traffic only the counters of four writes at the default orbit were checked.
 - Registers without protection are listed in the architecture (section 4).
 - The end-cap build cannot outvote a permanent fault that the rotation does not
-  move (activation unit, final un-rotation multiplexer). A stuck lane product
-  register in the end-cap build aborts every road as uncorrectable (test
-  `stuck_lane`).
+  move (activation unit, final un-rotation multiplexer). A stuck carry-save
+  register of a lane group in the end-cap build aborts every road as
+  uncorrectable (test `stuck_lane`).
 - A corrected single-bit error in a waiting FIFO head is not written back, so a
   second upset in the same word makes it uncorrectable.
 - The synthesis lint reports about 120 races per build (SV-258) where flops on
