@@ -16,6 +16,7 @@ module lul_mac_array
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   refresh_i,
     input  issue_t                 issue_i,
     input  lul_x_vec_t             x_i,
     input  lul_h_vec_t [Slots-1:0] h_committed_i,
@@ -26,8 +27,7 @@ module lul_mac_array
     input  fetch_rsp_t             fetch_i,
     // verilator lint_on UNUSEDSIGNAL
     output issue_t                 sums_next_o,
-    output sums_t                  sums_o,
-    output logic                   busy_o
+    output sums_t                  sums_o
 );
 
   // ==========================================================================
@@ -42,14 +42,26 @@ module lul_mac_array
 
   typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ActWidth-1:0] activation_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic [ProductWidth-1:0] row_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef logic [SigWidth-1:0] gate_t;
 
-  // Product rows enter the trees zero-extended with their sign bit inverted, which adds 2^17 per
-  // row. The bias row takes the sum of these back, so only the bias sign reaches the upper columns.
-  localparam sum_t TreeCorrection = -(sum_t'(Inputs) <<< (ProductWidth - 1));
+  // The Booth rows of a lane enter the trees zero-extended with their sign bits inverted, which
+  // adds 2^(9+2j) for digit j. The bias row takes the sum of these back over all inputs, so only
+  // the bias sign reaches the upper columns.
+  localparam int unsigned Digits = ActWidth / 2;
+  localparam int unsigned LaneRows = Digits + 1;
+
+  function automatic sum_t tree_correction();
+    sum_t correction = '0;
+    for (int unsigned j = 0; j < Digits; j++) begin
+      correction -= sum_t'(Inputs) <<< (WeightWidth + 1 + 2 * j);
+    end
+    return correction;
+  endfunction
+
+  localparam sum_t TreeCorrection = tree_correction();
 
   localparam sum_t SigmoidEdge = sum_t'(1) <<< (SigFrac - 1);  // z of 2, hardsigmoid at 1
   localparam sum_t TanhEdge = sum_t'(1) <<< TanhFrac;
@@ -169,28 +181,95 @@ module lul_mac_array
   end
 
   // ==========================================================================
-  // I stage: lane multipliers
+  // Stage valids and roots
   // ==========================================================================
 
-  logic                    mul_valid_q;
-  lul_tag_t                mul_tag_q;
-  logic                    mul_param_error_q;
-  weight_t                 lane_weight_q     [ Lanes];
-  logic        [Gates-1:0] lane_shift_q;
-  activation_t             input_activation_q[Inputs];
-  weight_t                 mul_bias_q        [ Gates];
-  activation_t             lane_activation   [ Lanes];
-  product_t                product_d         [ Lanes];
+  // The valids and the late h7 load open clock gates, so they are voted. One upset copy changes
+  // no gate and no result, and is written over at the next load or refresh.
+  typedef struct packed {
+    logic late_hidden;
+    logic out_valid;
+    logic sum_valid;
+    logic mul_valid;
+  } stage_valid_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) mul_valid_q <= 1'b0;
-    else if (issue_i.valid || mul_valid_q) mul_valid_q <= issue_i.valid;
+  stage_valid_t stage_valid_d;
+  stage_valid_t stage_valid_q;
+  logic         mul_valid_q;
+  logic         sum_valid_q;
+  logic         out_valid_q;
+  logic         late_hidden_q;
+  logic         in_flight;
+  logic         root_clk;
+  logic [2:0]   copy_root_clk;
+
+  assign mul_valid_q   = stage_valid_q.mul_valid;
+  assign sum_valid_q   = stage_valid_q.sum_valid;
+  assign out_valid_q   = stage_valid_q.out_valid;
+  assign late_hidden_q = stage_valid_q.late_hidden;
+  assign in_flight     = issue_i.valid || mul_valid_q || sum_valid_q || out_valid_q;
+
+  // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
+  // so the step's first multiply cycle reads it from there and the lane register takes it then.
+  // This keeps the forwarding multiplexers out of the activation stage.
+  always_comb begin
+    stage_valid_d.mul_valid   = issue_i.valid;
+    stage_valid_d.sum_valid   = mul_valid_q;
+    stage_valid_d.out_valid   = sum_valid_q;
+    stage_valid_d.late_hidden = issue_i.valid && issue_i.tag.step_first
+                                && (issue_i.tag.h_src == HSrcLatest);
   end
+
+  // The data root feeds the stage gates, which all open on an issue or a valid.
+  lul_clock_gate u_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (issue_i.valid || mul_valid_q || sum_valid_q || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (root_clk)
+  );
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy_root
+    lul_clock_gate u_copy_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (in_flight || refresh_i || !rst_ni),
+        .test_enable_i(1'b0),
+        .clk_o        (copy_root_clk[copy])
+    );
+  end
+
+  lul_tmr_reg #(
+      .T         (stage_valid_t),
+      .ResetValue(stage_valid_t'('0)),
+      .CopyClocks(1'b1)
+  ) u_stage_valid (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (in_flight),
+      .refresh_i (refresh_i),
+      .d_i       (stage_valid_d),
+      .q_o       (stage_valid_q)
+  );
+
+  // ==========================================================================
+  // I stage: Booth rows and lane-group trees
+  // ==========================================================================
+
+  lul_tag_t                      mul_tag_q;
+  logic                          mul_param_error_q;
+  weight_t                       lane_weight_q     [ Lanes];
+  activation_t                   input_activation_q[Inputs];
+  weight_t                       mul_bias_q        [ Gates];
+  logic        [  Digits-1:0][2:0] lane_digits       [ Lanes];
+  row_t        [LaneRows-1:0]    lane_rows         [ Lanes];
+  sum_t        [         1:0]    csa_pair_d        [ Gates];
+
+  (* keep *) logic [Inputs-1:0][Gates-1:0] lane_shift_q;
 
   logic multiply_clk;
 
   lul_clock_gate u_clock_gate_multiply (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (issue_i.valid),
       .test_enable_i(1'b0),
       .clk_o        (multiply_clk)
@@ -201,77 +280,119 @@ module lul_mac_array
       mul_tag_q         <= issue_i.tag;
       mul_param_error_q <= fetch_i.error;
       lane_weight_q     <= lane_weight_d;
-      lane_shift_q      <= lane_shift_d;
       mul_bias_q        <= group_bias_d;
     end
   end
 
-  // Unit 7 of the newest h reaches the result buffer in the cycle in which the next step issues,
-  // so the step's first multiply cycle reads it from there and the lane register takes it then.
-  // This keeps the forwarding multiplexers out of the activation stage.
-  logic        late_hidden_q;
   activation_t late_hidden_value;
-  activation_t multiply_activation[Inputs];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) late_hidden_q <= 1'b0;
-    else if (issue_i.valid || mul_valid_q) begin
-      late_hidden_q <= issue_i.valid && issue_i.tag.step_first
-                       && (issue_i.tag.h_src == HSrcLatest);
-    end
-  end
 
   assign late_hidden_value = h_latest_i[mul_tag_q.slot][Units-1];
 
   // Lane registers load in the first cycle of every pass. The end-cap build thus gives pass 1
   // its own copy of x and h, read again from the record and the committed h, so an upset of a
-  // lane register reaches one pass only and shows up in the compare.
+  // lane register reaches one pass only and shows up in the compare. The rotation is held for a
+  // pass too, and its lane shifts load here, one set per input, because a single set fanned out
+  // to all 120 selects of the rotation put the multiply stage past the clock. The sets are equal,
+  // so they carry a keep attribute, which stops synthesis from merging them back into one.
   logic lanes_load;
   logic lanes_clk;
 
   assign lanes_load = issue_i.valid && issue_i.tag.step_first;
 
   lul_clock_gate u_clock_gate_lanes (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (lanes_load || late_hidden_q),
       .test_enable_i(1'b0),
       .clk_o        (lanes_clk)
   );
 
   always_ff @(posedge lanes_clk) begin
-    if (lanes_load) input_activation_q <= input_activation;
-    else if (late_hidden_q) input_activation_q[Inputs-1] <= late_hidden_value;
+    if (lanes_load) begin
+      input_activation_q <= input_activation;
+      lane_shift_q       <= {Inputs{lane_shift_d}};
+    end else if (late_hidden_q) begin
+      input_activation_q[Inputs-1] <= late_hidden_value;
+    end
   end
+
+  // The inputs are recoded from their registers, and the late h7 from the result buffer beside
+  // them, so the late select acts on digits and no recoding follows it.
+  logic [Digits-1:0][2:0] activation_digits[Inputs];
+  logic [Digits-1:0][2:0] late_digits;
+  logic [Digits-1:0][2:0] multiply_digits[Inputs];
+
+  for (genvar k = 0; k < Inputs; k++) begin : g_input_digits
+    lul_booth_digits #(
+        .Width(ActWidth)
+    ) u_digits (
+        .value_i (input_activation_q[k]),
+        .digits_o(activation_digits[k])
+    );
+  end
+
+  lul_booth_digits #(
+      .Width(ActWidth)
+  ) u_late_digits (
+      .value_i (late_hidden_value),
+      .digits_o(late_digits)
+  );
 
   always_comb begin
-    multiply_activation = input_activation_q;
-    if (late_hidden_q) multiply_activation[Inputs-1] = late_hidden_value;
+    multiply_digits = activation_digits;
+    if (late_hidden_q) multiply_digits[Inputs-1] = late_digits;
   end
 
-  // rotate activations onto lanes
+  // rotate digits onto lanes
   always_comb begin
     for (int unsigned k = 0; k < Inputs; k++) begin
       for (int unsigned m = 0; m < Gates; m++) begin
-        lane_activation[Gates*k+m] = lane_shift_q[m] ? multiply_activation[next_input(k)] :
-            multiply_activation[k];
+        lane_digits[Gates*k+m] = lane_shift_q[k][m] ? multiply_digits[next_input(k)] :
+            multiply_digits[k];
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      product_d[l] = lane_weight_q[l] * lane_activation[l];
+  // The activation is the recoded operand of each lane, so only the weights switch its rows.
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    lul_booth_rows #(
+        .WeightWidth    (WeightWidth),
+        .ActivationWidth(ActWidth)
+    ) u_rows (
+        .weight_i(lane_weight_q[l]),
+        .digits_i(lane_digits[l]),
+        .rows_o  (lane_rows[l])
+    );
+  end
+
+  // The rows of a lane group are reduced to carry-save form ahead of the register, which then
+  // holds two words per tree in place of twelve products.
+  for (genvar m = 0; m < Gates; m++) begin : g_group
+    logic [Inputs*LaneRows-1:0][SumWidth-1:0] group_rows;
+
+    always_comb begin
+      for (int unsigned k = 0; k < Inputs; k++) begin
+        for (int unsigned j = 0; j < LaneRows; j++) begin
+          group_rows[LaneRows*k+j] = SumWidth'(lane_rows[Gates*k+m][j]);
+        end
+      end
     end
+
+    lul_row_csa #(
+        .Width(SumWidth),
+        .Rows (Inputs * LaneRows)
+    ) u_csa (
+        .rows_i(group_rows),
+        .pair_o(csa_pair_d[m])
+    );
   end
 
   // ==========================================================================
-  // M stage: adder trees and un-rotation
+  // M stage: final adders and un-rotation
   // ==========================================================================
 
-  logic                               sum_valid_q;
   lul_tag_t                           sum_tag_q;
   logic                               sum_param_error_q;
-  product_t                           product_q         [Lanes];
+  sum_t     [1:0]                     csa_pair_q        [Gates];
   weight_t                            sum_bias_q        [Gates];
   logic     [Gates-1:0][SumWidth-1:0] group_sum;
   logic     [Gates-1:0][SumWidth-1:0] gate_sum_d;
@@ -279,15 +400,10 @@ module lul_mac_array
   logic     [InputDigits-1:0][2:0]    input_digits_d;
   logic     [SigWidth+1:0]            input_word;  // i as a signed word, a zero below
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sum_valid_q <= 1'b0;
-    else if (mul_valid_q || sum_valid_q) sum_valid_q <= mul_valid_q;
-  end
-
   logic sum_clk;
 
   lul_clock_gate u_clock_gate_sum (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (mul_valid_q),
       .test_enable_i(1'b0),
       .clk_o        (sum_clk)
@@ -297,7 +413,7 @@ module lul_mac_array
     if (mul_valid_q) begin
       sum_tag_q         <= mul_tag_q;
       sum_param_error_q <= mul_param_error_q;
-      product_q         <= product_d;
+      csa_pair_q        <= csa_pair_d;
       sum_bias_q        <= mul_bias_q;
     end
   end
@@ -305,19 +421,17 @@ module lul_mac_array
   // Each tree sums a fixed lane group and the gate order is restored after it, so a rotated
   // pass moves every gate onto another tree and a stuck tree shows up as a mismatch.
   for (genvar m = 0; m < Gates; m++) begin : g_tree
-    logic [Inputs:0][SumWidth-1:0] tree_rows;
+    logic [2:0][SumWidth-1:0] tree_rows;
 
     always_comb begin
-      for (int unsigned k = 0; k < Inputs; k++) begin
-        tree_rows[k] = SumWidth'({!product_q[Gates*k+m][ProductWidth-1],
-                                  product_q[Gates*k+m][ProductWidth-2:0]});
-      end
-      tree_rows[Inputs] = (sum_t'(sum_bias_q[m]) <<< BiasShift) + TreeCorrection;
+      tree_rows[0] = csa_pair_q[m][0];
+      tree_rows[1] = csa_pair_q[m][1];
+      tree_rows[2] = (sum_t'(sum_bias_q[m]) <<< BiasShift) + TreeCorrection;
     end
 
     lul_row_sum #(
         .Width(SumWidth),
-        .Rows (Inputs + 1)
+        .Rows (3)
     ) u_sum (
         .rows_i(tree_rows),
         .sum_o (group_sum[m])
@@ -354,21 +468,15 @@ module lul_mac_array
   // Sum registers
   // ==========================================================================
 
-  logic out_valid_q;
   lul_tag_t out_tag_q;
   logic out_param_error_q;
   gate_t [Gates-1:0] gate_q;
   logic [InputDigits-1:0][2:0] input_digits_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_valid_q <= 1'b0;
-    else if (sum_valid_q || out_valid_q) out_valid_q <= sum_valid_q;
-  end
-
   logic out_clk;
 
   lul_clock_gate u_clock_gate_out (
-      .clk_i        (clk_i),
+      .clk_i        (root_clk),
       .enable_i     (sum_valid_q),
       .test_enable_i(1'b0),
       .clk_o        (out_clk)
@@ -392,25 +500,11 @@ module lul_mac_array
   end
 
   // ==========================================================================
-  // Busy
-  // ==========================================================================
-
-  logic busy_q;
-  logic busy_d;
-
-  assign busy_d = issue_i.valid || mul_valid_q || sum_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) busy_q <= 1'b0;
-    else if (busy_d || busy_q) busy_q <= busy_d;
-  end
-
-  assign busy_o = busy_q;
-
-  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   logic activation_loaded_q;
 
@@ -434,9 +528,10 @@ module lul_mac_array
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_i.valid && !issue_i.tag.step_first |-> issue_i.tag.pass == lanes_pass_q);
 
-  busy_matches_stages :
+  // Every stage gate sits behind the data root, so the root must be open when one of them is.
+  stage_gates_under_root :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_o == (mul_valid_q || sum_valid_q || out_valid_q));
+    lanes_load || late_hidden_q || mul_valid_q || sum_valid_q |-> u_root_gate.enable_i);
 
   issue_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i.valid |-> !$isunknown(
@@ -460,5 +555,6 @@ module lul_mac_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) sums_o.valid |-> !$isunknown(sums_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -39,10 +39,10 @@
 `define LUL_COPY_ROOT_POOL `LUL_DUT.u_candidate_queue.g_copy_root
 `define LUL_GATE_BANK0  `LUL_DUT.u_param_store.g_bank[0].u_bank_clock_gate.enable_q
 `define LUL_GATE_BANK1  `LUL_DUT.u_param_store.g_bank[1].u_bank_clock_gate.enable_q
-`define LUL_GATE_MAC0   `LUL_DUT.g_copy[0].u_mac_clock_gate.enable_q
-`define LUL_GATE_MAC1   `LUL_DUT.g_copy[1].u_mac_clock_gate.enable_q
-`define LUL_GATE_ACT0   `LUL_DUT.g_copy[0].u_activation_clock_gate.enable_q
-`define LUL_GATE_ACT1   `LUL_DUT.g_copy[1].u_activation_clock_gate.enable_q
+`define LUL_GATE_MAC0   `LUL_MAC0.u_root_gate.enable_q
+`define LUL_GATE_MAC1   `LUL_MAC1.u_root_gate.enable_q
+`define LUL_GATE_ACT0   `LUL_ACT0.u_root_gate.enable_q
+`define LUL_GATE_ACT1   `LUL_ACT1.u_root_gate.enable_q
 `define LUL_ROOT_FM     `LUL_DUT.u_fault_manager
 `define LUL_ROOT_SEQ    `LUL_DUT.u_sequencer
 `define LUL_FLAGS0      `LUL_DUT.u_fault_manager.g_slot_flags[0].u_flags
@@ -54,6 +54,8 @@
 `define LUL_ROAD_BUSY   `LUL_DUT.u_road_builder.u_buffers.copy_q
 `define LUL_LANES0      `LUL_MAC0.input_activation_q
 `define LUL_LANES1      `LUL_MAC1.input_activation_q
+`define LUL_LATE0       `LUL_MAC0.u_stage_valid
+`define LUL_LATE1       `LUL_MAC1.u_stage_valid
 `define LUL_TMR_COUNTER `LUL_DUT.u_ingest.u_counter
 `define LUL_TMR_BUSY    `LUL_DUT.u_candidate_queue.u_busy
 `define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
@@ -72,19 +74,21 @@ module tb_faults
   // Register access by target
   // --------------------------------------------------------------------------
 
+  // The products of a lane group are held as two carry-save words of its
+  // tree, so a product target reaches the sum word of the tree of its lane.
   function automatic vector_t peek(int target, int copy, int index);
     case (target)
       FtParamWord: return vector_t'(`LUL_BANK[copy][index]);
 `ifdef LUL_ENDCAP
-      FtProduct:    return vector_t'(`LUL_MAC0.product_q[index]);
+      FtProduct:    return vector_t'(`LUL_MAC0.csa_pair_q[index%Gates][0]);
       FtLaneWeight: return vector_t'(`LUL_MAC0.lane_weight_q[index]);
       FtGateSum:    return vector_t'(`LUL_MAC0.gate_q);
       FtCell:       return vector_t'(`LUL_ACT0.cell_q);
       FtOutputGate: return vector_t'(`LUL_ACT0.output_digits_q);
 `else
       FtProduct:
-      return copy == 0 ? vector_t'(`LUL_MAC0.product_q[index]) :
-          vector_t'(`LUL_MAC1.product_q[index]);
+      return copy == 0 ? vector_t'(`LUL_MAC0.csa_pair_q[index%Gates][0]) :
+          vector_t'(`LUL_MAC1.csa_pair_q[index%Gates][0]);
       FtLaneWeight:
       return copy == 0 ? vector_t'(`LUL_MAC0.lane_weight_q[index]) :
           vector_t'(`LUL_MAC1.lane_weight_q[index]);
@@ -139,15 +143,15 @@ module tb_faults
     case (target)
       FtParamWord: `LUL_BANK[copy][index] = value[CodeBits-1:0];
 `ifdef LUL_ENDCAP
-      FtProduct:    `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
+      FtProduct:    `LUL_MAC0.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
       FtLaneWeight: `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
       FtGateSum:    `LUL_MAC0.gate_q = value[Gates*SumWidth-1:0];
       FtCell:       `LUL_ACT0.cell_q = value[CellWidth-1:0];
       FtOutputGate: `LUL_ACT0.output_digits_q = value[SigWidth-1:0];
 `else
       FtProduct:
-      if (copy == 0) `LUL_MAC0.product_q[index] = value[ProductWidth-1:0];
-      else `LUL_MAC1.product_q[index] = value[ProductWidth-1:0];
+      if (copy == 0) `LUL_MAC0.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
+      else `LUL_MAC1.csa_pair_q[index%Gates][0] = value[SumWidth-1:0];
       FtLaneWeight:
       if (copy == 0) `LUL_MAC0.lane_weight_q[index] = value[WeightWidth-1:0];
       else `LUL_MAC1.lane_weight_q[index] = value[WeightWidth-1:0];
@@ -325,6 +329,10 @@ module tb_faults
       if (quiet_cycles == 0) begin
         $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
         $asserton(0, `LUL_LAYER.u_head_flags);
+        $asserton(0, `LUL_LATE0);
+`ifndef LUL_ENDCAP
+        $asserton(0, `LUL_LATE1);
+`endif
       end
     end
   end
@@ -844,6 +852,10 @@ module tb_faults
     endcase
   endtask
 
+  // The late h7 load is one bit of the voted stage valids. A lost or added
+  // load is an upset of copy 0 of that bit, which the vote hides.
+  localparam int LateBit = 3;
+
   function automatic bit late_hidden(int copy);
 `ifdef LUL_ENDCAP
     return `LUL_MAC0.late_hidden_q;
@@ -854,11 +866,18 @@ module tb_faults
 
   function automatic void flip_late_hidden(int copy);
 `ifdef LUL_ENDCAP
-    `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
+    $assertoff(0, `LUL_LATE0);
+    `LUL_LATE0.copy_q[0][LateBit] = !`LUL_LATE0.copy_q[0][LateBit];
 `else
-    if (copy == 0) `LUL_MAC0.late_hidden_q = !`LUL_MAC0.late_hidden_q;
-    else `LUL_MAC1.late_hidden_q = !`LUL_MAC1.late_hidden_q;
+    if (copy == 0) begin
+      $assertoff(0, `LUL_LATE0);
+      `LUL_LATE0.copy_q[0][LateBit] = !`LUL_LATE0.copy_q[0][LateBit];
+    end else begin
+      $assertoff(0, `LUL_LATE1);
+      `LUL_LATE1.copy_q[0][LateBit] = !`LUL_LATE1.copy_q[0][LateBit];
+    end
 `endif
+    quiet_cycles = 3;
   endfunction
 
   // Late h7 load of datapath fault_copy. With fault_bit 0 the load seen for

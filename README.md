@@ -227,9 +227,9 @@ manager, the MAC trees and the parameter store's scrubber.
   traffic only the counters of four writes at the default orbit were checked.
 - Registers without protection are listed in the architecture (section 4).
 - The end-cap build cannot outvote a permanent fault that the rotation does not
-  move (activation unit, final un-rotation multiplexer). A stuck lane product
-  register in the end-cap build aborts every road as uncorrectable (test
-  `stuck_lane`).
+  move (activation unit, final un-rotation multiplexer). A stuck carry-save
+  register of a lane group in the end-cap build aborts every road as
+  uncorrectable (test `stuck_lane`).
 - A corrected single-bit error in a waiting FIFO head is not written back, so a
   second upset in the same word makes it uncorrectable.
 - The synthesis lint reports about 120 races per build (SV-258) where flops on
