@@ -72,9 +72,9 @@ Test                             Checks
 ``weight_min``                   weights of -128 on every lane in both banks against the model
 ===============================  ======================================================================
 
-The hooks of ``root_gate_upset`` name the root-gate latches of every unit and
-are compiled only with the macro ``LUL_ROOT_GATES``. Without it the first upset
-is refused and the test fails. A lost edge of a data root is judged word by
+The hooks of ``root_gate_upset`` name the root-gate latches of every unit. A
+request for a root that a unit does not build is refused and fails the test. A
+lost edge of a data root is judged word by
 word: each road must give the model's word, a voted word, a word aborted with
 its flag or a word with the loss flag, and no other word may appear.
 

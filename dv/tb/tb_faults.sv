@@ -1153,10 +1153,9 @@ module tb_faults
   // --------------------------------------------------------------------------
 
   // Each unit builds a data root (u_root_gate) and, where it holds TMR
-  // registers, a root per copy (g_copy_root[k].u_copy_root_gate). These names
-  // exist only in RTL with root gates, which the testbench cannot test for,
-  // so their cases are compiled with +define+LUL_ROOT_GATES. Without it a
-  // request is refused with a message and never counts as applied.
+  // registers, a root per copy (g_copy_root[k].u_copy_root_gate). A request
+  // for a root that a unit does not build is refused with a message and never
+  // counts as applied.
   //
   // A lost edge holds the latch closed from a falling edge whose gate wants
   // the next edge to just after that edge. An extra edge opens the latch just
@@ -1187,7 +1186,6 @@ module tb_faults
   task automatic root_gate(int unit, int root, root_op_e op, output logic value, output bit found);
     value = 1'bx;
     found = 1'b1;
-`ifdef LUL_ROOT_GATES
     case ({unit[7:0], root[7:0]})
       16'h00FF: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.u_root_gate)
       16'h0000: `LUL_ROOT_OPS(`LUL_DUT.u_ingest.g_copy_root[0].u_copy_root_gate)
@@ -1229,9 +1227,6 @@ module tb_faults
       16'h0B02: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[2].u_copy_root_gate)
       default: found = 1'b0;
     endcase
-`else
-    found = 1'b0;
-`endif
   endtask
 
 `undef LUL_ROOT_OPS
@@ -1277,13 +1272,8 @@ module tb_faults
   endfunction
 
   task automatic root_missing(int ch);
-    $display("ERROR   [hook cycle %0d] no root gate of unit %0d root %0d in this design%s", cycle,
-             vif.fault_index[ch], vif.fault_copy[ch],
-`ifdef LUL_ROOT_GATES
-             "");
-`else
-             ", LUL_ROOT_GATES is not defined");
-`endif
+    $display("ERROR   [hook cycle %0d] no root gate of unit %0d root %0d in this design", cycle,
+             vif.fault_index[ch], vif.fault_copy[ch]);
     root_done[ch] = 1'b1;
   endtask
 
