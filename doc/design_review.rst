@@ -200,10 +200,10 @@ P-1      Entry registers behind a root gate enabled a cycle ahead. After critica
          cycle, the root is closed, and the hits vanish without a count                                                                             and in a bunch-reset cycle)
          or a word. The same holds after reset and at an empty layer in
          a bunch-reset cycle.
-P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_window_one``, ``entry_bunch_reset``,
-         a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   ``entry_orbit_commit``, ``unit-ingest``
-         as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.
-         out-of-phase bunch-reset cycle is counted late instead of
+P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_timing`` (WINDOW = 1, hits in their
+         a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   own and the next crossing, an out-of-phase
+         as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.                            bunch reset and an ORBIT commit),
+         out-of-phase bunch-reset cycle is counted late instead of                                                                                  ``unit-ingest``
          flushed, and one in an ORBIT-commit cycle sets the loss flag.
 P-3      Idle cannot reach 0.4 mW while the voted crossing counter,      high      Closed pointer and span implicit while nothing is pending. The   ``make power-routed-BUILD``, idle window with
          closed pointer and span move every crossing (355 uW                       interface asks senders to hold hit lines steady while valid is   steady and with random hit lines
