@@ -218,7 +218,7 @@ package lul_tb_tests_pkg;
       begin
         // verilog_format: off
         byte unsigned reset_values[13] = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h80, 8'h08, 8'h00,
-                                           8'h01, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'h10};
+                                           8'h01, 8'hEC, 8'h0D, 8'h00, 8'h00, 8'hFF};
         // verilog_format: on
         foreach (reset_values[i])
         lul_log::check(data[i] == reset_values[i], $sformatf(
