@@ -61,13 +61,14 @@ package lul_tb_power_tests_pkg;
     // Idle
     // ------------------------------------------------------------------------
 
-    // No hit, no bunch reset and no bus transfer for the given cycles. The
-    // hit lines are held unless lines is set, which drives them at random
-    // while valid is low.
-    task automatic idle(int cycles, bit lines = 1'b0);
+    // No hit, no bunch reset and no bus transfer for the given cycles. Hit
+    // lines of idle layers are random unless +STEADY_LINES is given, and
+    // lines = 0 or 1 holds them or drives them at random for this idle and
+    // the stimulus after it.
+    task automatic idle(int cycles, int lines = -1);
       lul_log::check(!env.stimulus_pending() && env.i2c.idle,
                      "testbench: idle asked for while stimulus is pending");
-      env.junk = lines;
+      env.junk = (lines < 0) ? !env.steady_lines : (lines != 0);
       env.wait_cycles(cycles);
     endtask
 
@@ -192,7 +193,7 @@ package lul_tb_power_tests_pkg;
       full_road(road_full, valid, hits);
       at = env.schedule_event(env.crossing_ahead(2), valid, hits, phase);
       env.drain(3000);
-      env.junk = 1'b0;
+      env.junk = !env.steady_lines;
       if (words_since(first, 1, label, w)) begin
         lul_log::check(!w.flags.loss, $sformatf("%s: loss flag set", label));
         lul_log::check(w.hit_count == Layers, $sformatf("%s: %0d layers", label, w.hit_count));
