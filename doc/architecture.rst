@@ -901,10 +901,12 @@ voted or triplicated.
 One interval timer in ``lul_top`` pulses the scrub tick every SCRUB cycles, and a
 second counter pulses the TMR refresh strobe every 256 scrub ticks. The
 scrubber takes one word per tick and has no timer of its own. Both counters are
-plain registers, because an upset moves one tick and nothing else. At the reset
-value of SCRUB (255) a sweep of both banks takes 0.37 ms and a refresh of every
-TMR copy comes every 0.82 ms, so in idle the parameter store and the copy roots
-open for one cycle at a time, a few hundred times per millisecond.
+plain registers, because an upset moves one tick and nothing else. In idle the
+parameter store therefore opens for one cycle at each scrub tick and the copy
+roots for one cycle at each refresh, a few hundred times per millisecond at the
+reset value of SCRUB. The interface specification (section 6.4) gives the reset
+values, the times of a sweep and of a refresh, and why a second upset within
+them is acceptable.
 
 6.4 Ingest entry stage
 ----------------------

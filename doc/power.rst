@@ -232,7 +232,8 @@ off the fault manager. The MAC arrays did not move. A road of 32 steps of 8
 issues and a head fills nearly all of the 259 cycles of its period, so there is
 little idle work to isolate, and the trees' sign change saves no measurable
 energy. The remaining idle power of the fault
-manager is the refresh of the committed h and c every 64 cycles (80 uW), and
+manager is the refresh of the committed h and c, every 64 cycles in that
+netlist (80 uW), and
 the next group in the parameter store is the scrubber's code register, which is
 clocked at every read (20 uW). Note that the ingest moved by 91 uW with no change
 of its RTL, which gives the spread between two netlists of one design.
