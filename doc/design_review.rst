@@ -150,8 +150,8 @@ TR-6     The write-out recomputes a road's layers from the table entry,  medium 
          can be none (hit_count 0), and its word differs from the
          model, which uses the old entry for E.
 TR-7     ``lul_tmr_reg`` loads on its enable and on the refresh strobe,  medium    A load takes precedence, and the refresh writes the voted value  ``refresh_collision`` (CONTROL, THRESHOLD and
-         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r committed in each of the 64 phases of
-         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     the refresh strobe and read back)
+         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r committed in each of the 64 cycles
+         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     around the refresh strobe and read back)
          cycle. If the refresh takes the voted old value, the write is             the new value.
          acknowledged and lost, and every later word is decided at
          0x80. Pointers, busy bits and the bank pointer meet the same
