@@ -59,6 +59,12 @@ three times its filter. The testbench refuses phases below 24 and 12 cycles.
 This is a testbench setting for the power run only and no bus rate of the
 interface.
 
+The judged windows are taken with the plusarg ``STEADY_LINES``, which holds
+the hit lines of a layer at zero while its valid bit is low, as the interface
+asks of a sender. Without it the testbench drives those lines at random, as in
+every other test. The idle window is therefore run a second time without the
+plusarg, and its figure is printed beside the judged one and is not judged.
+
 2.2 Windows
 -----------
 

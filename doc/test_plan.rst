@@ -21,7 +21,11 @@ from that model, never from the design. Upsets are forced by the testbench.
 
 Each line of ``dv/tb/tests.list`` names a test, a build, a seed and the expected
 outcome. A test that fails and is kept in the suite is marked ``known`` with its
-reason. The traffic tests are listed in the following table.
+reason. The hit lines of a layer whose valid bit is low are driven at random
+unless a test holds them on purpose, because the block must stay correct with
+them (interface specification, section 4.2). The plusarg ``STEADY_LINES`` holds them at zero
+instead, and only the power run gives it. The traffic tests are listed in the
+following table.
 
 ===============================  ======================================================================
 Test                             Checks
