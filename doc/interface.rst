@@ -376,14 +376,18 @@ interval is therefore within 1 ms at every value of SCRUB, and SCRUB needs no
 limit for it.
 
 A single upset is masked by the vote or corrected by SECDED whatever the
-interval. The sweep and refresh intervals only bound the time during which a
-second upset in the same parameter word, or in another copy of the same TMR
-register, would be neither masked nor corrected. For upsets that arrive independently at a rate r per
-bit, a word of b bits takes a second upset within the interval T after its first
-with a chance of about b x r x T. The rate of double upsets is therefore the
-single-upset rate times b x r x T. With T below 1 ms this factor is the chance
-of an upset of the same word within 1 ms, which is small wherever single upsets
-of one word are rare on that scale. A double-bit error left in a parameter word
+interval. The sweep and refresh times only bound the time during which a second
+upset would be neither masked nor corrected. For a parameter word that is an
+upset of another of its b = 72 bits before the scrubber reaches it, and for a
+TMR register an upset of the same bit in one of the two other copies before the
+next refresh. For upsets that arrive independently at a rate r per bit, the
+chance of such a second upset within the time T after the first is about
+b x r x T for a word and 2 x r x T for a TMR bit. At the reset value of SCRUB
+this chance stays below 10^-6 per single upset for rates up to
+3.7 x 10^-5 upsets per bit and second in a parameter word and 6 x 10^-4 in a
+TMR register, which are one upset of a given bit in 7.5 hours and in 28
+minutes. The window therefore matters only at rates at which every bit of the
+block is upset several times a day. A double-bit error left in a parameter word
 is still detected, and aborts the roads that read it.
 
 7. Fault flags
