@@ -195,11 +195,11 @@ and the change. The findings are given in the following table.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
-P-1      Entry registers behind a root gate enabled a cycle ahead. After critical  One entry gate per layer on the free clock, opened directly by   ``idle_first_hit`` (every layer in the first
-         a long idle all 32 layers present one road's hits for one                 its ``layer_valid_i`` bit.                                       cycle after 10,000 idle cycles, after reset
-         cycle, the root is closed, and the hits vanish without a count                                                                             and in a bunch-reset cycle)
-         or a word. The same holds after reset and at an empty layer in
-         a bunch-reset cycle.
+P-1      Entry registers behind a root gate enabled a cycle ahead.       critical  One entry gate per layer on the free clock, opened directly by   ``idle_first_hit`` (every layer in the first
+         After a long idle all 32 layers present one road's hits for               its ``layer_valid_i`` bit.                                       cycle after 10,000 idle cycles, after reset
+         one cycle, the root is closed, and the hits vanish without a                                                                               and in a bunch-reset cycle)
+         count or a word. The same holds after reset and at an empty
+         layer in a bunch-reset cycle.
 P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_timing`` (WINDOW = 1, hits in their
          a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   own and the next crossing, an out-of-phase
          as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.                            bunch reset and an ORBIT commit),
