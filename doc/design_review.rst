@@ -150,8 +150,8 @@ TR-6     The write-out recomputes a road's layers from the table entry,  medium 
          can be none (hit_count 0), and its word differs from the
          model, which uses the old entry for E.
 TR-7     ``lul_tmr_reg`` loads on its enable and on the refresh strobe,  medium    A load takes precedence, and the refresh writes the voted value  ``refresh_collision`` (CONTROL, THRESHOLD and
-         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r committed in each of the 64 phases of
-         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     the refresh strobe and read back)
+         and the plan does not say which value wins when both come in              only in cycles without a load. An assertion on every             ROAD_r committed in each of the 64 cycles
+         one cycle. The host writes THRESHOLD = 0x40 in a refresh                  ``lul_tmr_reg`` checks that a load in a refresh cycle stores     around the refresh strobe and read back)
          cycle. If the refresh takes the voted old value, the write is             the new value.
          acknowledged and lost, and every later word is decided at
          0x80. Pointers, busy bits and the bank pointer meet the same
@@ -195,15 +195,15 @@ and the change. The findings are given in the following table.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
-P-1      Entry registers behind a root gate enabled a cycle ahead. After critical  One entry gate per layer on the free clock, opened directly by   ``idle_first_hit`` (every layer in the first
-         a long idle all 32 layers present one road's hits for one                 its ``layer_valid_i`` bit.                                       cycle after 10,000 idle cycles, after reset
-         cycle, the root is closed, and the hits vanish without a count                                                                             and in a bunch-reset cycle)
-         or a word. The same holds after reset and at an empty layer in
-         a bunch-reset cycle.
-P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_window_one``, ``entry_bunch_reset``,
-         a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   ``entry_orbit_commit``, ``unit-ingest``
-         as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.
-         out-of-phase bunch-reset cycle is counted late instead of
+P-1      Entry registers behind a root gate enabled a cycle ahead.       critical  One entry gate per layer on the free clock, opened directly by   ``idle_first_hit`` (every layer in the first
+         After a long idle all 32 layers present one road's hits for               its ``layer_valid_i`` bit.                                       cycle after 10,000 idle cycles, after reset
+         one cycle, the root is closed, and the hits vanish without a                                                                               and in a bunch-reset cycle)
+         count or a word. The same holds after reset and at an empty
+         layer in a bunch-reset cycle.
+P-2      An entry register judges its hit a cycle late. With WINDOW = 1  high      The hit is judged against the counter and closed pointer of its  ``entry_timing`` (WINDOW = 1, hits in their
+         a hit presented in the second cycle of its crossing is dropped            own cycle and registered with its verdict. Closes, flushes and   own and the next crossing, an out-of-phase
+         as late, a hit of the next crossing is stored, a hit in an                clears are delayed by the same stage.                            bunch reset and an ORBIT commit),
+         out-of-phase bunch-reset cycle is counted late instead of                                                                                  ``unit-ingest``
          flushed, and one in an ORBIT-commit cycle sets the loss flag.
 P-3      Idle cannot reach 0.4 mW while the voted crossing counter,      high      Closed pointer and span implicit while nothing is pending. The   ``make power-routed-BUILD``, idle window with
          closed pointer and span move every crossing (355 uW                       interface asks senders to hold hit lines steady while valid is   steady and with random hit lines
