@@ -384,9 +384,9 @@ clock in three flops ``wake_q`` with a keep attribute. Copy root k opens on
 on the vote of ``wake_q``, a candidate word or reset. The first word of a
 candidate arrives without warning and opens the roots directly.
 
-The headers sit behind ``u_clock_gate_header``, which opens on an acceptance, and
-the record RAM behind ``u_clock_gate_records``, which opens on a record write or
-read. Both take the data root. The headers keep their write enable as a hold
+The headers sit behind ``u_clock_gate_header``, which opens on an acceptance or
+a head rewrite, and the record RAM behind ``u_clock_gate_records``, which opens
+on a record write or read. Both take the data root. The headers keep their write enable as a hold
 multiplexer. With no candidate in flight neither root opens except the copy
 roots for the refresh strobe.
 
@@ -723,8 +723,8 @@ word in the queue, a loss pulse or its registered value, the refresh and reset.
 
 ``lul_reset_sync`` has three release chains fed by ``rst_ni`` and a majority gate,
 so one upset flop neither asserts nor holds the internal reset. Register groups
-load only on their enable. The MAC arrays, activation units and road builder sit
-behind ``lul_clock_gate`` roots that close while nothing is in flight (the MAC
+load only on their enable. The MAC arrays, activation units, road builder and
+candidate pool sit behind ``lul_clock_gate`` roots that close while nothing is in flight (the MAC
 arrays and activation units build their own, section 3.2), and the engine's stage
 registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
