@@ -386,9 +386,9 @@ candidate arrives without warning and opens the roots directly.
 
 The headers sit behind ``u_clock_gate_header``, which opens on an acceptance or
 a head rewrite, and the record RAM behind ``u_clock_gate_records``, which opens
-on a record write or read. Both take the data root. The headers keep their write enable as a hold
-multiplexer. With no candidate in flight neither root opens except the copy
-roots for the refresh strobe.
+on a record write or read. Both take the data root. The headers keep their
+write enable as a hold multiplexer. With no candidate in flight neither root
+opens except the copy roots for the refresh strobe.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first
@@ -724,9 +724,9 @@ word in the queue, a loss pulse or its registered value, the refresh and reset.
 ``lul_reset_sync`` has three release chains fed by ``rst_ni`` and a majority gate,
 so one upset flop neither asserts nor holds the internal reset. Register groups
 load only on their enable. The MAC arrays, activation units, road builder and
-candidate pool sit behind ``lul_clock_gate`` roots that close while nothing is in flight (the MAC
-arrays and activation units build their own, section 3.2), and the engine's stage
-registers and result buffers have gates of their own.
+candidate pool sit behind ``lul_clock_gate`` roots that close while nothing is
+in flight (the MAC arrays and activation units build their own, section 3.2),
+and the engine's stage registers and result buffers have gates of their own.
 ``lul_tmr_reg`` copies carry a keep attribute so that synthesis does not merge
 them. They load on their enable and on the refresh strobe. A load
 in a refresh cycle stores the new value, because the refresh writes the voted
