@@ -301,4 +301,15 @@ module lul_candidate_queue_formal
     end
   end
 
+  // Without upsets every waiting header is a clean code word. The induction
+  // closes far sooner with this stated for every entry.
+  for (genvar e = 0; e < Entries; e++) begin : g_clean
+    always_comb begin
+      if (started_q && rst_ni) begin
+        p_clean : assert (!waiting_mask[e] ||
+                          (!u_dut.header_single[e] && !u_dut.header_double[e]));
+      end
+    end
+  end
+
 endmodule
