@@ -172,7 +172,9 @@ Test           Units
 =============  ==================================================================
 ``prim``       FIFO, SECDED, CRC, TMR register and synchronizers
 ``ingest``     ingest layer and aligner
-``road``       road builder and candidate queue
+``road``       road builder and candidate queue against the testbench's own scan, one
+               and two flipped bits in event buffers and pool headers, TMR copies,
+               root and gate latches flipped
 ``datapath``   MAC array and activation against the fixed-point model, Booth digits and
                rows against the product for all 2^18 operand pairs, one copy of a voted
                valid upset under traffic
@@ -521,8 +523,11 @@ the CPU time of the prover, which ``run.sh`` prints, with the clock time in
 parentheses. They were measured in one run of ``make formal`` on the shared
 8-core machine under a load average of 80 to 130, which stretched the clock
 time twenty- to fortyfold. The two ``sequencer_bound`` proofs were timed in
-runs of ``make formal-NAME`` made beside it. Together the ten proofs took
-about 7 minutes of CPU time.
+runs of ``make formal-NAME`` made beside it. The ``candidate_queue`` proof was
+timed in a run of ``make formal-candidate_queue`` under a load average of about
+40, after the pool formed a syndrome for every header. Without ``p_clean`` the
+same proof took 185 s (888 s). In the run of ``make formal`` the ten proofs
+took about 7 minutes of CPU time together.
 
 .. list-table::
    :header-rows: 1
@@ -569,10 +574,13 @@ about 7 minutes of CPU time.
        list. The occupancy equals filling plus waiting plus held. The head is
        never an entry that is held. The two tracked candidates are popped in
        the order of their acceptance, each from the entry it was written to
-       and with the header it was accepted with.
+       and with the header it was accepted with. While a tracked candidate
+       waits, its entry holds the code word of that header. Every waiting
+       header is a clean code word (``p_clean``, stated for each entry
+       because the induction closes far sooner with it).
      - smtbmc bitwuzla
      - k = 3
-     - 12 s (210 s)
+     - 96 s (491 s)
    * - ``fault_manager``, ``fault_manager_endcap``
      - ``lul_fault_manager`` in each build at full size: when the two first
        results (A1 and B1, or P1 and P2) differ in any bit, the verdict
@@ -691,6 +699,11 @@ the proofs still hold for the RTL.
    * - Record RAM of the candidate pool
      - Not in the cone of any property, so Yosys removes it. Record data are
        not checked by the proof.
+   * - Header upsets of the candidate pool
+     - None are injected, so a head never has a single or double error in the
+       proof. The rewrite of a head with a single error and the wrong parity
+       of a double error are checked by the unit test ``road`` and the
+       top-level upset tests only.
    * - Window inputs of the ingest layer
      - Orbit length, open crossing, counter and close are free inputs, not the
        aligner's values. The FIFO properties hold for any of their values.
@@ -753,7 +766,11 @@ bind files keep a model queue of every word instead of two tracked ones.
        leaves.
    * - ``lul_candidate_queue_sva.sv``
      - ``road``
-     - Checks the header of every popped candidate, not only of two.
+     - Checks the header of every popped candidate, not only of two. A head
+       with a double error is left out of the header check, and a head with
+       a single error must be held back for the cycle of its rewrite.
+       ``p_clean`` has no counterpart, because the unit test flips header
+       bits on purpose.
    * - ``lul_fault_manager_sva.sv``
      - ``engine``
      - Reads the buffers of the commit slot through the design's own
