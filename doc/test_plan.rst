@@ -149,7 +149,10 @@ belongs to a candidate of the pool (at most queue_depth - 1 besides the road
 measured, with no new event), and a ready port takes one word per cycle. Two
 cycles are allowed for the retire and the queue's output register. The test
 also reports the cycles from the last write of the slot's head result to the
-word.
+word. In ``make tests`` the measured road left 6 cycles after the port became
+ready in both builds and in both cases (3 of 9 and 8 of 14 headers failing), so
+it waited only for the five words queued or on show and for none of the
+failing reloads.
 
 The tests written for code that no other test reaches (section 3.3) are listed
 in the following table.
