@@ -665,6 +665,7 @@ module tb_faults
         `LUL_TMR_SLOT1.g_copy[2].u_clock_gate.enable_q = !old;
       end
     endcase
+    return old;
   endfunction
 
   // --------------------------------------------------------------------------
