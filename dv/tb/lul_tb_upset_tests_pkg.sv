@@ -325,9 +325,10 @@ package lul_tb_upset_tests_pkg;
   // cycle after unit 7 of a step and in the second idle cycle between two
   // steps of a lone road, and in the first idle cycle after the head of a
   // road of 8 layers while a road of 32 layers runs in the other slot and a
-  // candidate waits to be loaded into the slot that retires. The stale
-  // bundle goes down the pipeline again. Every road must end with the
-  // model's score, decision and flags and must not be aborted. The
+  // candidate waits to be loaded into the slot that retires. The valids are
+  // voted, so the flop set is copy 0 of the stage valid register, and the
+  // vote keeps the stale bundle out of the pipeline. Every road must end
+  // with the model's score, decision and flags and must not be aborted. The
   // corrected flag may be set.
   class test_valid_flop_idle extends lul_upset_test;
     localparam int Twin = 10;

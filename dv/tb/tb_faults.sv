@@ -1014,23 +1014,23 @@ module tb_faults
 `endif
   endfunction
 
+  // The valids are voted, so one upset flop is one copy of the stage valid
+  // register. Copy 0 of that bit is set, and the vote hides it until the
+  // next load or refresh rewrites it.
   function automatic void set_stage_valid(int copy, int stage);
 `ifdef LUL_ENDCAP
-    case (stage)
-      0: `LUL_MAC0.mul_valid_q = 1'b1;
-      1: `LUL_MAC0.sum_valid_q = 1'b1;
-      default: `LUL_MAC0.out_valid_q = 1'b1;
-    endcase
+    $assertoff(0, `LUL_LATE0);
+    `LUL_LATE0.copy_q[0][stage] = 1'b1;
 `else
-    case ({copy[0], stage[1:0]})
-      3'b000: `LUL_MAC0.mul_valid_q = 1'b1;
-      3'b001: `LUL_MAC0.sum_valid_q = 1'b1;
-      3'b010: `LUL_MAC0.out_valid_q = 1'b1;
-      3'b100: `LUL_MAC1.mul_valid_q = 1'b1;
-      3'b101: `LUL_MAC1.sum_valid_q = 1'b1;
-      default: `LUL_MAC1.out_valid_q = 1'b1;
-    endcase
+    if (copy == 0) begin
+      $assertoff(0, `LUL_LATE0);
+      `LUL_LATE0.copy_q[0][stage] = 1'b1;
+    end else begin
+      $assertoff(0, `LUL_LATE1);
+      `LUL_LATE1.copy_q[0][stage] = 1'b1;
+    end
 `endif
+    quiet_cycles = 3;
   endfunction
 
   // multiply stage of a copy holds a bundle of the tag asked for
