@@ -193,6 +193,76 @@ single-bit upsets of every flop and latch (``make upsets``, and the shorter
 ``make upsets-short``). The mutant run applies deliberate bugs to copies of the
 tree and expects a test to fail for each (``make mutants``).
 
+1.4 Mutants
+-----------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+faults of the RTL. Each row gives the file, the line number, the unit test
+that is to catch the fault, and the text of the line before and after it.
+``make mutants`` applies every row to its own copy of the committed tree,
+checks that the copy still passes lint, and runs the row's unit test on the
+event-driven simulator and then under Verilator. A row is killed when the test
+fails, its cycle watchdog included. A copy that fails lint, a line that is not
+found and a run stopped by the wall-clock limit of 900 s count as survivors,
+and the target fails on any survivor.
+
+A row is found at its line number, or by its text when edits above it have
+moved the line. The text must then be unique in the file. When a change to the
+RTL removes a line, its row leaves the table with a comment that gives the
+reason, and ``dv/mutants/draw.py`` draws a new row in the same file from a
+plan file (``dv/mutants/plan_*.txt``), so that the table keeps 30 rows. The
+script picks lines with ``shuf`` from a random source made of the seed
+``lullaby`` and the file name, and applies the first operator of a fixed list
+that fits. New rows are appended and their numbers are never reused.
+
+A surviving row that is proved equal to the original is listed with its
+reason in ``dv/mutants/equivalent.txt``, and the run proves it again with
+``dv/mutants/equiv.sh`` instead of running a test. M39 is the only such row.
+It changes ``>`` to ``>=`` in the clamp of the head score, and a rounded score
+of exactly 255 is clamped to 255 either way.
+
+Every row was killed or proved equivalent in one run of ``make mutants`` on
+this tree (39 minutes with two jobs on the shared machine). Every kill came
+from the event-driven simulator, on which the unit tests pass unmutated. The
+first failed check of the testbench in each run is given in the following
+table.
+
+=====  ==========================  ==========  ==================================================
+Row    File                        Test        First failed check of the testbench
+=====  ==========================  ==========  ==================================================
+M01    ``lul_mac_array.sv``        datapath    gate sums against the model
+M04    ``lul_mac_array.sv``        datapath    gate sums against the model
+M05    ``lul_mac_array.sv``        datapath    gate sums against the model
+M08    ``lul_activation.sv``       datapath    head decision against the model
+M11    ``lul_road_builder.sv``     road        unexpected write-out word
+M12    ``lul_road_builder.sv``     road        unexpected write-out word
+M13    ``lul_secded_dec.sv``       prim        decode of a clean SECDED word
+M14    ``lul_output.sv``           prim        output word against the model
+M18    ``lul_ingest.sv``           ingest      late-hit pulses of the closing crossing
+M19    ``lul_candidate_queue.sv``  road        pool occupancy
+M20    ``lul_candidate_queue.sv``  road        candidate not accepted
+M21    ``lul_sequencer.sv``        engine      retired decision word
+M22    ``lul_sequencer.sv``        engine      retired decision word
+M23    ``lul_sequencer_slot.sv``   engine      lone road not retired, then the cycle watchdog
+M24    ``lul_sequencer_slot.sv``   engine      cell state changed between read and update,
+                                               then the cycle watchdog
+M25    ``lul_fault_manager.sv``    engine      retired decision word
+M26    ``lul_fault_manager.sv``    engine      retired decision word
+M30    ``lul_fifo.sv``             prim        FIFO flags against the model
+M31    ``lul_mac_array.sv``        datapath    gate sums against the model
+M36    ``lul_activation.sv``       datapath    hidden value against the model
+M37    ``lul_activation.sv``       datapath    head score against the model
+M38    ``lul_activation.sv``       datapath    cell state against the model
+M39    ``lul_activation.sv``       datapath    proved equivalent
+M41    ``lul_regfile.sv``          i2c         configuration committed after the CRC
+M42    ``lul_i2c_target.sv``       i2c         multi-byte register read
+M44    ``lul_ingest_layer.sv``     ingest      event mask of the closing crossing
+M46    ``lul_ingest_layer.sv``     ingest      corrected-flag pulses
+M48    ``lul_param_store.sv``      param       error corrected after a scrubber restart
+M49    ``lul_mac_array.sv``        datapath    clock roots of the MAC array woken
+M50    ``lul_param_store.sv``      param       scrubber read order
+=====  ==========================  ==========  ==================================================
+
 2. Cover points
 ===============
 
