@@ -385,11 +385,25 @@ power_netlist = $(if $(2),$(2)/6_final.v,$(SYNTH_DIR)/$(1)/lul_$(1).v)
 power:
 	$(MAKE) -j2 $(addprefix power-,$(CONFIGS))
 
-power-reset-%: synth-%
+# A netlist newer than every source of synthesis is reused. As a prerequisite
+# the phony synth-BUILD synthesized both builds again at every power run.
+SYNTH_SOURCES = $(shell find rtl -type f) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+define power_netlist_ready
+	@netlist=$(SYNTH_DIR)/$(1)/lul_$(1).v; \
+	if [ -s $$netlist ] && [ -z "$$(find $(SYNTH_SOURCES) -newer $$netlist)" ]; then \
+	  echo "netlist $$netlist is current"; \
+	else \
+	  $(MAKE) --no-print-directory synth-$(1) || exit 1; \
+	fi
+endef
+
+power-reset-%:
+	$(call power_netlist_ready,$*)
 	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET) $(POWER_STEADY),idle)
 	$(call power_report,$*,$(POWER_DIR)/reset-$*,idle)
 
-power-%: synth-%
+power-%:
+	$(call power_netlist_ready,$*)
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads)
 	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
 	$(call power_report,$*,$(POWER_DIR)/$*,idle roads)
