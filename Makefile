@@ -387,23 +387,24 @@ power:
 
 # A netlist newer than every source of synthesis is reused. As a prerequisite
 # the phony synth-BUILD synthesized both builds again at every power run.
-SYNTH_SOURCES = $(shell find rtl -type f) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+SYNTH_SOURCES = $(shell find rtl -type f) $(SYNTH_SDC) syn/sg13g2 tools/synth.tcl tools/synth.mk
+# netlist, its synthesis target, and the sources of that run
 define power_netlist_ready
-	@netlist=$(SYNTH_DIR)/$(1)/lul_$(1).v; \
-	if [ -s $$netlist ] && [ -z "$$(find $(SYNTH_SOURCES) -newer $$netlist)" ]; then \
+	@netlist=$(1); \
+	if [ -s $$netlist ] && [ -z "$$(find $(3) -newer $$netlist)" ]; then \
 	  echo "netlist $$netlist is current"; \
 	else \
-	  $(MAKE) --no-print-directory synth-$(1) || exit 1; \
+	  $(MAKE) --no-print-directory $(2) || exit 1; \
 	fi
 endef
 
 power-reset-%:
-	$(call power_netlist_ready,$*)
+	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET) $(POWER_STEADY),idle)
 	$(call power_report,$*,$(POWER_DIR)/reset-$*,idle)
 
 power-%:
-	$(call power_netlist_ready,$*)
+	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads)
 	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
 	$(call power_report,$*,$(POWER_DIR)/$*,idle roads)
@@ -418,10 +419,13 @@ power-%:
 UNIT_POWER_DIR    = $(POWER_DIR)/unit-mac_array
 UNIT_POWER_ROADS ?= 16
 SYNTH_UNIT_KEEP   = lul_booth_rows lul_row_csa lul_row_sum lul_clock_gate
+UNIT_SOURCES      = $(shell cat syn/lul_mac_array.f) syn/lul_mac_array.f syn/lul_unit.sdc syn/sg13g2 \
+                    tools/synth_unit.tcl tools/synth.mk
 UNIT_POWER_ARGS   = +WEIGHTS=dv/tests/cases/weights.hex +OPERANDS=$(UNIT_POWER_DIR)/operands.txt
 
 .PHONY: power-unit-mac_array
-power-unit-mac_array: synth-unit-mac_array
+power-unit-mac_array:
+	$(call power_netlist_ready,$(SYNTH_DIR)/unit-mac_array/lul_mac_array.v,synth-unit-mac_array,$(UNIT_SOURCES))
 	@mkdir -p $(UNIT_POWER_DIR)
 	@rm -f $(UNIT_POWER_DIR)/*
 	$(PYTHON) dv/power/lul_mac_operands.py --weights dv/tests/cases/weights.hex \
