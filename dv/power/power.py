@@ -178,6 +178,9 @@ def main():
         if args.random_dir:
             random_total = window_power(args.random_dir, "idle", corner, args.routed)[0]
             out.append(f"  {'random hit lines':<20} {random_total * 1e3:9.3f} mW      not judged")
+            # Both runs share the seed, so an equal figure means the same stimulus.
+            if random_total == idle_total:
+                out.append("  the idle runs are equal, so the judged run did not hold the lines steady")
         out.append("")
 
     out.append(f"{'Unit':<22}" + "".join(f" {'road nJ':>9} {'idle uW':>9}" for _ in CORNERS))
