@@ -56,15 +56,17 @@ module lul_power_window (
   // Roads window
   always @(posedge clk) begin
     cycle_count++;
-    if (decision_valid === 1'b1 && decision_ready === 1'b1 && roads > 0) begin
+    // Words are counted also without a roads window, because the idle window
+    // of the run with random lines opens after a word count.
+    if (decision_valid === 1'b1 && decision_ready === 1'b1) begin
       word_count++;
-      if (word_count == roads_from) begin
+      if (roads > 0 && word_count == roads_from) begin
         roads_start      = $realtime;
         roads_open_cycle = cycle_count;
         $display("POWER roads window opens at %0t", $realtime);
         if (!idle_done) $fatal(1, "POWER roads window opens before the idle window closed");
         if (vcd != "") $dumpon;
-      end else if (word_count == roads_from + roads) begin
+      end else if (roads > 0 && word_count == roads_from + roads) begin
         if (vcd != "") $dumpoff;
         $display("POWER roads window closes at %0t after %0.3f ns, %0d cycles, %0d roads",
                  $realtime, $realtime - roads_start, cycle_count - roads_open_cycle, roads);
