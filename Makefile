@@ -406,8 +406,13 @@ power-reset-%:
 power-%:
 	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads)
-	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
+	$(MAKE) --no-print-directory power-random-$*
 	$(call power_report,$*,$(POWER_DIR)/$*,idle roads)
+
+# the idle window with random lines alone, as power-BUILD runs it
+power-random-%:
+	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
+	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
 
 # -----------------------------------------------------------------------------
 # Power of the MAC array alone, outside CI
