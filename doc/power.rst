@@ -85,6 +85,14 @@ the rate on words 81 to 140). It holds 10 whole road periods, and the run ends
 with it. The monitor also fails the run if the testbench has counted an error
 when the roads window closes.
 
+The judged run asks the testbench to hold the hit lines of layers without a
+valid input steady (plusarg ``STEADY_LINES``), as the interface asks of a
+sender. ``make power-BUILD`` then runs the idle window a second time with
+random data on those lines, which ``make power-random-BUILD`` also runs alone,
+and prints its idle power beside the judged one. The testbench of this tree
+does not read ``STEADY_LINES`` yet, so both runs drive random data, their idle
+dumps are equal and the summary says so.
+
 The dump is opened with the idle window, because a dump opened at the start of
 the run and switched off until the first window was seen to slow the whole
 gate-level run about fourfold.
@@ -240,20 +248,26 @@ of its RTL, which gives the spread between two netlists of one design.
 3.2 This tree
 -------------
 
-With both sets of changes, ``make power-barrel`` on this tree gives the figures
-of the following table (same windows, synthesized netlist).
+With the carry-save lane groups of section 3.3, the runs of ``make power`` and
+``make power-random-BUILD`` on this tree give the figures of the following
+table (same windows, synthesized netlist).
 
-==============================  ============  ========  ============
-Figure                          Barrel, typ   Limit     Barrel, slow
-==============================  ============  ========  ============
-Energy per road                 136.4 nJ      50 nJ     109.5 nJ
-Idle power                      2.93 mW       0.4 mW    2.50 mW
-==============================  ============  ========  ============
+===============  ============  ============  ==============  ============  ============
+Figure           Barrel, typ   End-cap, typ  Limit           Barrel, slow  End-cap, slow
+===============  ============  ============  ==============  ============  ============
+Energy per road  116.5 nJ      122.8 nJ      50 nJ (barrel)  93.3 nJ       98.7 nJ
+Idle power       0.831 mW      0.836 mW      0.4 mW          0.861 mW      0.840 mW
+===============  ============  ============  ==============  ============  ============
 
-The MAC arrays take 87.8 nJ of the road and the ingest 1.96 mW of the idle
-power. Both limits are missed. The end-cap build and the routed netlist of
-this tree were not measured, so the figures of section 4 belong to the tree
-before these changes.
+Both limits are missed. The MAC arrays take 70.7 nJ of the barrel road against
+their budget of 21 nJ. Of the lines of the energy budget only the ingest and
+the top-level buffers are met, and the clock tree is not counted on this
+netlist. The ingest
+draws 0.485 mW of the idle power, of which the voted crossing counter takes
+95 uW. The shared tick (83 uW) and the reset synchronizer (31 uW) come next.
+The random-line figure equals the judged one for the reason given in section
+2.2. The routed netlist of this tree was not measured, so the figures of
+section 4 belong to an older tree.
 
 3.3 MAC array alone
 -------------------
@@ -318,8 +332,7 @@ gives a worst slack of +0.050 ns by its layout estimate (+0.001 ns before). In
 its netlist view no endpoint of a MAC array fails, but 26 endpoints of the
 sequencer and the parameter store miss by up to 0.655 ns (15 by up to 0.018 ns
 before), on paths from the candidate queue and the parameter port whose RTL
-did not change. The block was not measured again with ``make power`` after the
-change, so the figures of sections 3 and 3.2 belong to the tree before it.
+did not change. Section 3.2 gives the whole block after the change.
 
 Operand isolation of the stages of the activation unit was not built. Those
 stages take their operands from registers that hold while their valid is low,
