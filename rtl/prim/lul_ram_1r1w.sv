@@ -134,6 +134,8 @@ module lul_ram_1r1w #(
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // A read of the address being written is undefined in the macros, so it is
   // refused here for both builds.
@@ -142,5 +144,6 @@ module lul_ram_1r1w #(
       |-> write_addr_i != read_addr_i)
   else $error("lul_ram_1r1w: read and write of the same address");
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -43,6 +43,8 @@ module lul_reset_sync (
   // Assertions
   // ==========================================================================
 
+  // verilator coverage_off
+  // assertions, not design code
 `ifndef SYNTHESIS
   // The property reads the asynchronous reset as data, which is harmless in
   // simulation-only code.
@@ -52,5 +54,6 @@ module lul_reset_sync (
   else $error("lul_reset_sync: internal reset released during reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+  // verilator coverage_on
 
 endmodule
