@@ -1,5 +1,6 @@
 // ============================================================================
-// lul_tb_load_tests_pkg.sv : tests of the parameter load back door
+// lul_tb_load_tests_pkg.sv : tests of the load back door, and a FIFO double
+//                            error for the cover point drop_fifo_ecc
 // ============================================================================
 
 package lul_tb_load_tests_pkg;
@@ -8,6 +9,7 @@ package lul_tb_load_tests_pkg;
   import lul_model_pkg::*;
   import lul_tb_pkg::*;
   import lul_tb_tests_pkg::*;
+  import lul_tb_fault_tests_pkg::*;
 
   // ==========================================================================
   // backdoor_load_equal
@@ -168,6 +170,81 @@ package lul_tb_load_tests_pkg;
   endclass
 
   // ==========================================================================
+  // upset_fifo_entry_double
+  // ==========================================================================
+
+  // Two bits of a hit stored behind the head of layer FaultLayer are upset,
+  // a crossing bit and a straw bit, so its SECDED word has a double-bit
+  // error where it is read. The hit is discarded, counted in FIFO_ECC and
+  // DROP_L and reported by the loss flag (interface 4.5). Its crossing is
+  // scored without it.
+  class test_upset_fifo_entry_double extends lul_buffer_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      int           crossing;
+      longint       first_close;
+      longint       second_close;
+      lul_hit_t     hit;
+      longint       at;
+      int unsigned  ecc;
+      int unsigned  corrected;
+      lul_event_exp e;
+
+      start_up(4);
+      env.expect_count("FIFO_ECC", 1, 1);
+      two_crossings(crossing, hit, at);
+      first_close  = close_of((crossing + env.orbit - 2) % env.orbit);
+      second_close = close_of(crossing);
+      arm(0, FtFifoEntry, FmMatch, 0, 0, 20 + 3, 12 + 2, longint'(hit));
+      wait_applied(0, 40, "FIFO entry");
+      disarm(0);
+
+      // the model learns the loss and scores the crossing without the hit
+      env.wait_until(second_close + 2);
+      e = without_hit(crossing);
+      env.align.layer_total[FaultLayer]++;
+      env.sb.note_loss(first_close + 1, 1'b1);
+      env.drain(3000);
+      lul_log::check(e != null && e.outcomes[$].unseen() == 0,
+                     "no word of the crossing without its discarded hit");
+      env.read_counter(RegFifoEcc, ecc);
+      env.read_counter(RegFifoCorrected, corrected);
+      lul_log::note($sformatf("FIFO_ECC %0d, FIFO_CORRECTED %0d after a double-bit upset", ecc,
+                              corrected));
+      one_road(road_b);
+      finish_checks();
+    endtask
+
+    // cycle in which the model closes a crossing
+    function longint close_of(int crossing);
+      return env.cycle_of((crossing + env.window) % env.orbit);
+    endfunction
+
+    // the expected event of the crossing, its outcomes replaced by the one
+    // without the hit of FaultLayer
+    function lul_event_exp without_hit(int crossing);
+      foreach (env.sb.pending[i]) begin
+        lul_event_exp e = env.sb.pending[i];
+        lul_event_exp without;
+        if (e.crossing != crossing) continue;
+        without             = new();
+        without.crossing    = e.crossing;
+        without.mask        = e.mask & ~(32'h1 << FaultLayer);
+        without.hits        = e.hits;
+        without.close_cycle = e.close_cycle;
+        foreach (e.outcomes[o]) e.outcomes[o].alive = 1'b0;
+        e.outcomes.push_back(env.make_outcome(without, env.view, 1'b0));
+        return e;
+      end
+      lul_log::error($sformatf("testbench: no expected event of crossing %0d", crossing));
+      return null;
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -175,6 +252,7 @@ package lul_tb_load_tests_pkg;
     static function lul_test create(string name, lul_env env);
       test_backdoor_load_equal  backdoor_load_equal;
       test_random_traffic_front random_traffic_front;
+      test_upset_fifo_entry_double upset_fifo_entry_double;
       case (name)
         "backdoor_load_equal": begin
           backdoor_load_equal = new(env);
@@ -183,6 +261,10 @@ package lul_tb_load_tests_pkg;
         "random_traffic_front": begin
           random_traffic_front = new(env);
           return random_traffic_front;
+        end
+        "upset_fifo_entry_double": begin
+          upset_fifo_entry_double = new(env);
+          return upset_fifo_entry_double;
         end
         default: return null;
       endcase
