@@ -104,13 +104,25 @@ tests-vl:
 # Line and branch coverage under Verilator, with the cover points
 # -----------------------------------------------------------------------------
 
-# The unit tests and the top-level tests of tests.list run once more, each
-# model built once with coverage. The run fails on a failed test, a cover point
-# never hit, or line or branch coverage of rtl/ below the target in a build.
+# The top-level tests of COVERAGE_LIST, a subset of dv/tb/tests.list chosen
+# to reach the figures and every cover point, run once more under Verilator,
+# each build's model built once with coverage. dv/coverage/coverage.vlt leaves
+# the testbench out, so the summary of verilator_coverage counts rtl/ alone.
+# The run fails on a failed test, a cover point never hit, or a line or branch
+# figure of a build below the target.
 COVERAGE_DIR     = $(BUILD)/coverage
 COVERAGE_TARGET ?= 90
+COVERAGE_LIST   ?= dv/coverage/tests.list
 COVERAGE_GROUPS ?= 16
-VL_COV_FLAGS    := --coverage-line --coverage-user
+VL_COV_FLAGS    := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# The unit tests are not needed for the figures and each unit model costs a
+# compile of its own, so none runs unless named here (UNITS names them all).
+COVERAGE_UNITS  ?=
+
+# -O1 compiles the megabyte files of the top-level models several times
+# faster than Verilator's default -Os.
+COVERAGE_OPT    ?= -O1
 
 # Verilator writes the C++ only. A sub-make compiles it in the job slots of
 # this make, so the models and unit tests share JOBS compilers instead of
@@ -123,14 +135,15 @@ define coverage_model
 	@mkdir -p $(1)
 	$(VERILATOR) $(VL_COV_MODEL) $(3) --top-module $(2) -Mdir $(1) -o tb > $(4) 2>&1 \
 	  || (tail -40 $(4); exit 1)
-	$(MAKE) -C $(1) -f V$(2).mk >> $(4) 2>&1 || (tail -40 $(4); exit 1)
+	$(MAKE) -C $(1) -f V$(2).mk OPT_FAST=$(COVERAGE_OPT) >> $(4) 2>&1 || (tail -40 $(4); exit 1)
 endef
 
 .PHONY: coverage coverage-units coverage-tests coverage-report
 coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)
-	$(MAKE) -k -j $(JOBS) coverage-tests coverage-units > $(COVERAGE_DIR)/runs.log 2>&1; \
+	$(MAKE) -k -j $(JOBS) coverage-tests $(addprefix coverage-unit-,$(COVERAGE_UNITS)) \
+	  > $(COVERAGE_DIR)/runs.log 2>&1; \
 	  status=$$?; grep -E "^(FAIL|KNOWN|PASS +.*known)|passed|failed|Error" $(COVERAGE_DIR)/runs.log; \
 	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
 
@@ -151,24 +164,24 @@ coverage-model-%:
 # Both models are built before the first test, so run_tests.sh only checks
 # that each is there. Each test keeps its data summed over instances.
 coverage-tests: $(addprefix coverage-model-,$(CONFIGS))
-	BUILD=$(COVERAGE_DIR) JOBS=$(JOBS) SIM_LABEL=verilator SIM_RANDOM_INIT="+verilator+rand+reset+2" \
-	  SIM_BUILD="bash dv/coverage/run_test.sh --built @DIR@" PYTHON=$(PYTHON) \
+	BUILD=$(COVERAGE_DIR) JOBS=$(JOBS) TESTS_LIST=$(COVERAGE_LIST) SIM_LABEL=verilator \
+	  SIM_RANDOM_INIT="+verilator+rand+reset+2" PYTHON=$(PYTHON) \
+	  SIM_BUILD="bash dv/coverage/run_test.sh --built @DIR@" \
 	  SIM_RUN="bash dv/coverage/run_test.sh @DIR@ @SEED@" bash dv/tb/run_tests.sh
 
-# merged per build with every unit test, exclusions applied
+# merged per build with the unit tests run; the figures are verilator_coverage's
 coverage-report:
 	for build in $(CONFIGS); do \
-	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat \
-	    $(COVERAGE_DIR)/tb/verilator/$$build/data/*.dat $(COVERAGE_DIR)/unit/*/coverage.dat || exit 1; \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat $(COVERAGE_DIR)/tb/verilator/$$build/data/*.dat \
+	    $(wildcard $(COVERAGE_DIR)/unit/*/coverage.dat) || exit 1; \
 	  mkdir -p $(COVERAGE_DIR)/annotated/$$build; \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$build --annotate-min 1 \
 	    $(COVERAGE_DIR)/$$build.dat > /dev/null || exit 1; \
 	done
 	$(PYTHON) dv/coverage/cover_points.py --out $(COVERAGE_DIR)/cover_points.txt \
 	  --logs $(COVERAGE_DIR)/tb/verilator --builds $(CONFIGS); status=$$?; \
-	$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) \
-	  --out $(COVERAGE_DIR)/report.txt $(foreach b,$(CONFIGS),--build $(b)=$(COVERAGE_DIR)/$(b).dat) \
-	  || status=1; exit $$status
+	$(PYTHON) dv/coverage/report.py --target $(COVERAGE_TARGET) --out $(COVERAGE_DIR)/report.txt \
+	  $(foreach b,$(CONFIGS),--build $(b)=$(COVERAGE_DIR)/$(b).dat) || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
 # Synthesis of the whole design, both builds
@@ -263,22 +276,22 @@ upsets-short:
 # writes its own log. The jobs add up to more than 8 cores while the short
 # targets run, so that the cores stay full when the tests and coverage are left
 # alone. Sub-makes share the job slots, so the formal proofs and unit tests run
-# in parallel on the slots that the short targets give back.
-# Coverage is left out of CI: a full run of it takes about 7.5 hours of CPU
-# time, because every top-level test loads its parameters over I2C, and it has
-# never completed. `CI_TARGETS="... coverage" make ci` adds it.
-CI_TARGETS  ?= lint elab test formal mutants upsets-short
+# in parallel on the slots that the short targets give back. The top-level
+# tests that are not about the load path load their parameters and roads by
+# the testbench's back door, and coverage runs the subset of
+# dv/coverage/tests.list. These six targets still need more than half an hour
+# of 8 cores by the estimate in the README (known issues), so upsets-short,
+# which does not fit beside them, is left out; CI_TARGETS="... upsets-short"
+# adds it.
+CI_TARGETS  ?= lint elab test coverage formal mutants
 CI_DIR       = $(BUILD)/ci
 CI_SLOTS    ?= 8
 
-CI_TEST_JOBS := $(if $(filter coverage,$(CI_TARGETS)),6,8)
-
-# Coverage builds up to JOBS Verilator models at once, each compiled with JOBS
-# jobs, and a compile of the top-level model takes up to 1 GB. Its JOBS stays
-# at 3 so that the compiles fit in memory beside the other targets, and its
-# top-level tests take TEST_JOBS from the environment.
-CI_ARGS_test         := TEST_JOBS=$(CI_TEST_JOBS) JOBS=3
-CI_ARGS_coverage     := JOBS=3 TEST_JOBS=6
+# Coverage compiles its two top-level models with JOBS compile jobs between
+# them, each job up to 1 GB, and then runs its tests TEST_JOBS at a time. The
+# event-driven tests run five at once beside it.
+CI_ARGS_test         := TEST_JOBS=5 JOBS=2
+CI_ARGS_coverage     := JOBS=4 TEST_JOBS=4
 CI_ARGS_mutants      := MUTANT_JOBS=2
 CI_ARGS_upsets-short := UPSET_JOBS=2
 
