@@ -1,10 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
-# report.py : line and branch figures of each build from verilator_coverage
+# report.py : line and branch figures from verilator_coverage
 # ============================================================================
-# The figures are those of "verilator_coverage --report summary" on the merged
-# data of a build, which holds rtl/ alone (dv/coverage/coverage.vlt). A figure
-# that is missing, not parsed or below the target fails the report.
 
 import argparse
 import re
@@ -12,7 +9,42 @@ import subprocess
 import sys
 from pathlib import Path
 
-FIGURE = re.compile(r"^\s*(line|branch)\s*:\s*([0-9.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+HEADING = "Coverage Summary:"
+FIGURE = re.compile(r"^\s*([a-z_]+)\s*:\s*([0-9.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+JUDGED = ("line", "branch")
+
+
+def judge(name, data, target, text):
+    run = subprocess.run(["verilator_coverage", "--report", "summary", data],
+                         capture_output=True, text=True)
+    text.append(f"== {name}: verilator_coverage --report summary {data}")
+    text.extend(line.rstrip() for line in (run.stdout + run.stderr).splitlines())
+    if run.returncode != 0:
+        text.append(f"FAIL   {name}: verilator_coverage exited {run.returncode}")
+        return False
+
+    # Every line of the summary must be read, so a new format fails.
+    figures = {}
+    passed = True
+    for line in run.stdout.splitlines():
+        match = FIGURE.match(line)
+        if match:
+            figures[match.group(1)] = (match.group(2), int(match.group(3)), int(match.group(4)))
+        elif line.strip() and line.strip() != HEADING:
+            text.append(f"FAIL   {name}: line not understood: {line.strip()}")
+            passed = False
+
+    for kind in JUDGED:
+        if kind not in figures or figures[kind][2] == 0:
+            text.append(f"FAIL   {name} {kind}: no figure in the summary")
+            passed = False
+            continue
+        shown, hit, total = figures[kind]
+        met = 100 * hit >= target * total
+        passed &= met
+        text.append(f"{'PASS' if met else 'FAIL'}   {name} {kind}: {shown}% ({hit} of {total}), "
+                    f"target {target:g}%")
+    return passed
 
 
 def main():
@@ -23,32 +55,14 @@ def main():
     args = parser.parse_args()
 
     text = []
-    failed = False
+    passed = True
     for item in args.build:
         name, _, data = item.partition("=")
-        run = subprocess.run(["verilator_coverage", "--report", "summary", data],
-                             capture_output=True, text=True)
-        text.append(f"== {name}: verilator_coverage --report summary {data}")
-        text.append(run.stdout.rstrip() + run.stderr.rstrip())
-        figures = {}
-        for line in run.stdout.splitlines():
-            match = FIGURE.match(line)
-            if match:
-                figures[match.group(1)] = (match.group(2), int(match.group(3)), int(match.group(4)))
-        for kind in ("line", "branch"):
-            if run.returncode != 0 or kind not in figures or figures[kind][2] == 0:
-                text.append(f"FAIL   {name} {kind}: no figure in the summary")
-                failed = True
-                continue
-            shown, hit, total = figures[kind]
-            verdict = "PASS" if 100 * hit >= args.target * total else "FAIL"
-            failed |= verdict == "FAIL"
-            text.append(f"{verdict}   {name} {kind}: {shown}% ({hit} of {total}), "
-                        f"target {args.target:g}%")
+        passed &= judge(name, data, args.target, text)
 
     Path(args.out).write_text("\n".join(text) + "\n")
     print("\n".join(text))
-    return 1 if failed else 0
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
