@@ -31,6 +31,7 @@ def main():
     totals = {}
     tests = {}
     silent = []
+    seen = []
     for build in args.builds:
         # logs are named TEST_BUILD_SEED.log
         logs = sorted(Path(args.logs).glob(f"*_{build}_*.log"))
@@ -40,7 +41,7 @@ def main():
             return 1
         for log in logs:
             counts = read_log(log)
-            # a test log without the final report ran no cover module to its end
+            seen.append((log.name, counts))
             if not counts:
                 silent.append(log.name)
                 continue
@@ -52,6 +53,8 @@ def main():
                 totals[name][build] += value
                 if value and test not in tests.setdefault(name, []):
                     tests[name].append(test)
+
+    short = [log for log, counts in seen if counts and set(counts) != set(names)]
 
     builds = args.builds
     rows = []
@@ -69,6 +72,8 @@ def main():
     rows.append(f"{len(names) - len(missed)} of {len(names)} cover points hit")
     if silent:
         rows.append(f"logs without cover counts ({len(silent)}): " + " ".join(silent))
+    if short:
+        rows.append(f"logs missing some points ({len(short)}): " + " ".join(short))
     if missed:
         rows.append("never hit: " + " ".join(missed))
 
@@ -77,7 +82,8 @@ def main():
     if not names:
         print("no cover counts found")
         return 1
-    return 1 if missed else 0
+    # a log without the full list ran its cover module short of its end
+    return 1 if missed or silent or short else 0
 
 
 if __name__ == "__main__":
