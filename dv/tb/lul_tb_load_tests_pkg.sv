@@ -1,6 +1,5 @@
 // ============================================================================
-// lul_tb_load_tests_pkg.sv : tests of the load back door, and a FIFO double
-//                            error for the cover point drop_fifo_ecc
+// lul_tb_load_tests_pkg.sv : load back-door tests and a FIFO double upset
 // ============================================================================
 
 package lul_tb_load_tests_pkg;
