@@ -83,8 +83,9 @@ formal-%:
 # Top-level tests
 # -----------------------------------------------------------------------------
 
-# Verilator runs the same unit and top-level tests in the coverage target, so
-# test keeps to the event-driven simulator apart from the accuracy run.
+# test keeps to the event-driven simulator apart from the accuracy run. Under
+# Verilator, CI runs only the top-level tests of the coverage list, and units
+# and tests-vl run the rest outside it.
 test: units-sim model tests accuracy
 
 TEST_JOBS ?= $(JOBS)
@@ -276,13 +277,10 @@ upsets-short:
 # writes its own log. The jobs add up to more than 8 cores while the short
 # targets run, so that the cores stay full when the tests and coverage are left
 # alone. Sub-makes share the job slots, so the formal proofs and unit tests run
-# in parallel on the slots that the short targets give back. The top-level
-# tests that are not about the load path load their parameters and roads by
-# the testbench's back door, and coverage runs the subset of
-# dv/coverage/tests.list. These six targets still need more than half an hour
-# of 8 cores by the estimate in the README (known issues), so upsets-short,
-# which does not fit beside them, is left out; CI_TARGETS="... upsets-short"
-# adds it.
+# in parallel on the slots that the short targets give back. upsets-short does
+# not fit in the half hour beside the others (test plan, section 5.4), so it
+# runs only when named, as in CI_TARGETS="lint elab test coverage formal
+# mutants upsets-short".
 CI_TARGETS  ?= lint elab test coverage formal mutants
 CI_DIR       = $(BUILD)/ci
 CI_SLOTS    ?= 8
