@@ -165,6 +165,9 @@ coverage-model-%:
 # Both models are built before the first test, so run_tests.sh only checks
 # that each is there. Each test keeps its data summed over instances.
 coverage-tests: $(addprefix coverage-model-,$(CONFIGS))
+	@awk 'NR == FNR { if ($$1 !~ /^#/) listed[$$1 " " $$2 " " $$3]; next } \
+	      $$1 !~ /^#/ && NF && !(($$1 " " $$2 " " $$3) in listed) { print "not in dv/tb/tests.list: " $$0; bad = 1 } \
+	      END { exit bad }' dv/tb/tests.list $(COVERAGE_LIST)
 	BUILD=$(COVERAGE_DIR) JOBS=$(JOBS) TESTS_LIST=$(COVERAGE_LIST) SIM_LABEL=verilator \
 	  SIM_RANDOM_INIT="+verilator+rand+reset+2" PYTHON=$(PYTHON) \
 	  SIM_BUILD="bash dv/coverage/run_test.sh --built @DIR@" \
