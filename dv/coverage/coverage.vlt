@@ -2,9 +2,10 @@
 // ============================================================================
 // coverage.vlt : Verilator configuration of the coverage models
 // ============================================================================
-// The testbenches, the reference model and the upset hooks are not counted,
-// so the figures of verilator_coverage are those of rtl/. The assertion
-// sections of rtl/ carry their own coverage_off pragmas.
 
+// The testbenches, the reference model and the upset hooks are not design.
 coverage_off -file "dv/*"
 coverage_off -file "*/dv/*"
+
+// Verilator's own std package is compiled in for the testbench's classes.
+coverage_off -file "*/verilated_std.sv"
