@@ -290,8 +290,9 @@ CI_SLOTS    ?= 8
 
 # Coverage compiles its two top-level models with JOBS compile jobs between
 # them, each job up to 1 GB, and then runs its tests TEST_JOBS at a time. The
-# event-driven tests run five at once beside it.
-CI_ARGS_test         := TEST_JOBS=5 JOBS=2
+# event-driven tests are most of the CPU time of CI, so they run eight at once
+# and take the whole machine once the other targets have ended.
+CI_ARGS_test         := TEST_JOBS=8 JOBS=2
 CI_ARGS_coverage     := JOBS=4 TEST_JOBS=4
 CI_ARGS_mutants      := MUTANT_JOBS=2
 CI_ARGS_upsets-short := UPSET_JOBS=2
