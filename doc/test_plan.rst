@@ -894,6 +894,37 @@ those harnesses, which only added assertions.
      - retire turn kept on a slot whose retire was taken
      - ``FAIL``, ``p_retire_wait`` at step 20
 
+The mutant rows of section 1.4 that lie in a proved unit were also run
+against that unit's proof, each in its own copy of the tree, with
+``dv/formal/run.sh``. The results are given in the following table. ``FAIL``
+names the first failed assertion. ``UNKNOWN`` is an induction that failed
+after the base case had passed, which fails ``make formal`` as well but gives
+no trace. A ``PASS`` means that the proof does not cover the fault, which the
+row's unit test catches.
+
+=====  ====================  ============  ========================================================
+Row    Proof                 Result        Notes
+=====  ====================  ============  ========================================================
+M30    ``fifo``              ``FAIL``      ``p_full``
+M44    ``ingest_layer``      ``UNKNOWN``   ``p_flags`` in the induction, base case of depth 3 passed
+M46    ``ingest_layer``      ``FAIL``      ``p_count`` in the base case
+M19    ``candidate_queue``   ``FAIL``      ``p_busy``
+M20    ``candidate_queue``   ``FAIL``      ``p_busy``
+M22    ``sequencer_port``    ``FAIL``      ``p_retire_held``
+M21    ``sequencer_port``    ``PASS``      the load asks for no record read, the road still
+                                           retires within the bounds, and the layers it steps
+                                           are proved only by ``sequencer_layers``, which is
+                                           undecided (section 4.7)
+M21    ``sequencer_bound``   ``PASS``      as above
+M23    ``sequencer_port``    ``PASS``      the step count is proved only by ``sequencer_layers``
+M23    ``sequencer_bound``   ``PASS``      as above
+M25    ``fault_manager``     ``PASS``      the first results are cleared at a mismatch, so the
+                                           third pass finds none to agree with and ends as a
+                                           double fault, which the properties allow
+M26    ``fault_manager``     ``UNKNOWN``   ``p_double_flagged`` and ``p_head_backed`` in the
+                                           induction, base case of depth 2 passed
+=====  ====================  ============  ========================================================
+
 4.7 Limits
 ----------
 
