@@ -203,8 +203,8 @@ that is to catch the fault, and the text of the line before and after it.
 checks that the copy still passes lint, and runs the row's unit test on the
 event-driven simulator and then under Verilator. A row is killed when the test
 fails, its cycle watchdog included. A copy that fails lint, a line that is not
-found and a run stopped by the wall-clock limit of 900 s count as survivors,
-and the target fails on any survivor.
+found, an equivalence that is not proved and a run stopped by the wall-clock
+limit of 900 s are not kills, and each fails the target as a survivor does.
 
 A row is found at its line number, or by its text when edits above it have
 moved the line. The text must then be unique in the file. When a change to the
