@@ -15,6 +15,7 @@ module tb_engine;
   localparam int unsigned StreamRoads = 12;
   localparam int unsigned StuckRoads = 16;
   localparam int unsigned Timeout = 400000;
+  localparam int unsigned MaxErrors = 50;
   localparam logic [7:0] Threshold = 8'd100;
 
   // A voted step of a lone road starts its successor this many cycles later than a clean one.
@@ -263,6 +264,12 @@ module tb_engine;
     task automatic fail(string message);
       $error("%s: %s", (build == 0) ? "barrel" : "end-cap", message);
       errors[build]++;
+
+      // a broken unit repeats its failure every cycle, so the run ends early
+      if (errors[0] + errors[1] >= MaxErrors) begin
+        $error("FAIL: stopped after %0d errors", MaxErrors);
+        $finish;
+      end
     endtask
 
     task automatic check(bit condition, string message);
