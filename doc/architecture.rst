@@ -895,6 +895,17 @@ that opens too often costs power only. A root that stays closed must never cost
 a load that no check catches, which is why every wake term of a copy root is
 voted or triplicated.
 
+Every gated clock is formed from ``clk_i`` by logic alone, through one to three
+gates in a row (root, leaf and, for the result-buffer entries, entry gate). Each
+gate latch is closed while its input clock is high, so an enable that a register
+changes at an edge reaches the gated clock at the next edge only. A block behind
+any gate therefore samples the values that the registers of the same edge held
+before it, under the scheduling rules of the language. The synthesis lint takes
+the gate as a black box
+and then reports every register that reaches a gate enable as one that clocks
+a block reading registers of the same edge. With the latch visible it reports
+none (``tools/README.rst``).
+
 6.3 Shared tick
 ---------------
 
