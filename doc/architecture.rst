@@ -901,10 +901,9 @@ gate latch is closed while its input clock is high, so an enable that a register
 changes at an edge reaches the gated clock at the next edge only. A block behind
 any gate therefore samples the values that the registers of the same edge held
 before it, under the scheduling rules of the language. The synthesis lint takes
-the gate as a black box
-and then reports every register that reaches a gate enable as one that clocks
-a block reading registers of the same edge. With the latch visible it reports
-none (``tools/README.rst``).
+the gate as a black box and then reports registers that clock a block reading
+registers of the same edge. With the latch visible it reports none
+(``tools/README.rst``).
 
 6.3 Shared tick
 ---------------
