@@ -119,6 +119,7 @@ Test                             Checks
 ``scrub_host_write``             host writes that meet a scrubber write-back
 ``upset_fifo_entry``             an elastic FIFO entry
 ``upset_fifo_head``              the waiting head of an elastic FIFO
+``upset_fifo_entry_double``      two bits of a buffered hit, discarded with FIFO_ECC, DROP_L and loss
 ``upset_event``                  an event buffer straw, one bit corrected and two bits discarding the
                                  event
 ``upset_queue``                  a candidate header, one bit corrected, and two header bits or a
@@ -151,7 +152,7 @@ cycles are allowed for the retire and the queue's output register. The test
 also reports the cycles from the last write of the slot's head result to the
 word.
 
-The tests written for code that no other test reaches (section 3.3) are listed
+The tests written for code that no other test reaches (section 3) are listed
 in the following table.
 
 ===============================  ======================================================================
@@ -204,8 +205,8 @@ fault-manager verdict, the candidate write, the cell states of the result stage
 and the crossing counter's wrap. Each point is a bin of the covergroup ``cg_points`` and
 is also counted by the module itself, because Verilator samples covergroups but
 reports no coverage of them. The counts are written to the log of every test,
-and ``make coverage`` sums them over the suite and fails when a point is never
-hit.
+and ``make coverage`` sums them over the tests of its list and fails when a
+point is never hit.
 
 The points are listed in the following table. Slots, passes and verdicts are
 read inside the design, the rest at the ports or from the testbench.
@@ -250,74 +251,87 @@ The tests that hit each point are written by ``make coverage`` to
 2.1 Results
 -----------
 
-The hits of every point in the runs of section 3.2 are given in the following
-table. A point that those runs had not hit yet is given with the tests that hit
-it in an earlier run of 20 barrel and 3 end-cap tests on the event-driven
-simulator.
+The hits of every point in the coverage run of section 3.2 are given in the
+following table, summed over the runs that passed. Every point was hit, and
+``drop_fifo_ecc`` only by ``upset_fifo_entry_double``.
 
 =============================  =======  =======  ================================================================
-Point                          Barrel   End-cap  Hit in the coverage run by
+Point                          Barrel   End-cap  Hit by
 =============================  =======  =======  ================================================================
-shared_hit                     776      776      ``double_fault_head``, ``double_fault_step``, ``gate_enable_upset`` and 1 more
-third_pass_upset               29       34       ``upset_lane_register``, ``upset_third_pass``
-reload_mid_road                0        0        not yet, earlier run: ``bank_overwrite_after_check``
-pool_overflow                  4        4        ``double_fault_head``, ``double_fault_step``
-cell_saturated                 1128     1497     ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
-third_pass_beside_issue        0        0        not yet, earlier run: ``third_pass_beside_issue``
-retire_held                    3911     3747     ``upset_output_queue``
-port_stall                     6307     6143     ``upset_output_queue``
-flag_corrected                 112      80       ``upset_lane_register``, ``upset_output_queue``, ``upset_third_pass``
-flag_uncorrectable             2        33       ``double_fault_head``, ``double_fault_step``, ``upset_lane_register`` and 1 more
-flag_param_error               0        0        not yet, earlier run: ``dr04_param_double``
-flag_input_error               3        3        ``dr03_buffers``, ``upset_queue``
-flag_loss                      4        4        ``double_fault_head``, ``double_fault_step``, ``dr03_buffers`` and 1 more
+shared_hit                     265      760      ``double_fault_head``, ``lapped_crossings``, ``bunch_reset_out_of_phase`` and 2 more
+third_pass_upset               28       33       ``upset_lane_register``
+reload_mid_road                2        0        ``bank_overwrite_after_check``
+pool_overflow                  234      110      ``double_fault_head``, ``lapped_crossings``, ``counters_lapped`` and 1 more
+cell_saturated                 1115     1807     ``bank_overwrite_after_check``, ``config_parity_register``, ``config_parity_road`` and 19 more
+third_pass_beside_issue        0        15       ``third_pass_beside_issue``
+retire_held                    40784    3745     ``bank_overwrite_after_check``, ``lapped_crossings``, ``upset_output_queue``
+port_stall                     45254    6287     ``bank_overwrite_after_check``, ``lapped_crossings``, ``upset_output_queue`` and 2 more
+flag_corrected                 111      83       ``upset_lane_register``, ``upset_output_queue``, ``third_pass_beside_issue``
+flag_uncorrectable             1        31       ``double_fault_head``, ``upset_lane_register``
+flag_param_error               0        30       ``dr04_param_double``
+flag_input_error               1        1        ``dr03_buffers``
+flag_loss                      11       9        ``counters_hits``, ``double_fault_head``, ``dr02_closing_hit`` and 6 more
 flag_config_error              9        6        ``config_parity_register``, ``config_parity_road``, ``min_hits_upset``
-flag_bank                      1248     1249     ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
-flag_decision                  669      699      ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
-drop_late                      0        0        not yet, earlier run: ``counters_hits``
-drop_order                     0        0        not yet, earlier run: ``counters_hits``
-drop_overflow                  0        0        not yet, earlier run: ``counters_overflow``, ``dr06_port_max``
-drop_discard                   0        0        not yet, earlier run: ``counters_lapped``
-drop_flush                     0        0        not yet, earlier run: ``bunch_reset_out_of_phase``, ``counters_hits``
-drop_fifo_ecc                  0        0        not yet, nor in the earlier run
-drop_lapped                    0        0        not yet, earlier run: ``counters_lapped``
-drop_cand_overflow             4        4        ``double_fault_head``, ``double_fault_step``
-drop_event_parity              2        2        ``dr03_buffers``, ``upset_event``
-bunch_reset_at_wrap            0        0        not yet, earlier run: ``dr01_orbit_wrap``
-bunch_reset_away_from_wrap     17       16       ``config_parity_register``, ``config_parity_road``, ``double_fault_head`` and 15 more
-refused_write                  0        0        not yet, earlier run: ``bank_overwrite_after_check``, ``single_road``
-refused_shadow_bank            0        0        not yet, earlier run: ``bank_overwrite_after_check``
+flag_bank                      341      1280     ``bank_overwrite_after_check``, ``config_parity_register``, ``config_parity_road`` and 20 more
+flag_decision                  227      696      ``bank_overwrite_after_check``, ``config_parity_register``, ``config_parity_road`` and 19 more
+drop_late                      4046     0        ``counters_hits``, ``dr02_closing_hit``
+drop_order                     1        0        ``counters_hits``
+drop_overflow                  2        236      ``lapped_crossings``, ``dr06_port_max``
+drop_discard                   6        322      ``lapped_crossings``, ``counters_lapped``
+drop_flush                     1        4        ``counters_hits``, ``bunch_reset_out_of_phase``
+drop_fifo_ecc                  1        1        ``upset_fifo_entry_double``
+drop_lapped                    6        322      ``lapped_crossings``, ``counters_lapped``
+drop_cand_overflow             234      110      ``double_fault_head``, ``lapped_crossings``, ``counters_lapped`` and 1 more
+drop_event_parity              1        1        ``dr03_buffers``
+bunch_reset_at_wrap            1        0        ``dr01_orbit_wrap``
+bunch_reset_away_from_wrap     18       19       ``bank_overwrite_after_check``, ``config_parity_register``, ``config_parity_road`` and 20 more
+refused_write                  16       0        ``bank_overwrite_after_check``
+refused_shadow_bank            16       0        ``bank_overwrite_after_check``
 =============================  =======  =======  ================================================================
 
 3. Line and branch coverage
 ===========================
 
-``make coverage`` runs every unit test and every line of ``dv/tb/tests.list``
-under Verilator with line and branch coverage. The two top-level models (one per
-build) and the seven unit models are each built once. They are verilated side by
-side, and their C++ is compiled by sub-makes that share the ``JOBS`` slots of
-the run. The top-level tests start when both top-level models are built and run
-``JOBS`` at a time, while the unit models are still compiled and run. Each test
-writes its own data file, which ``dv/coverage/compact.py`` sums over instances
-and parameter sets before it is kept (about 300 kB per test).
+``make coverage`` runs the top-level tests listed in ``dv/coverage/tests.list``
+under Verilator with line and branch coverage. The list is a subset of
+``dv/tb/tests.list``, each line as it stands there, chosen so that every cover
+point of section 2 is hit and each build reaches the target: the fault tests,
+which reach the rare paths, on both builds, and one test for each cover point
+that they miss, named in the list beside it.
+The tests load their parameters and roads as in ``make tests``, so those that
+are not about the load path take the testbench's back door. The unit tests are
+not run, because the figures do not need them and each unit model is a compile
+of its own; ``COVERAGE_UNITS`` names unit tests to add (``UNITS`` for all).
 
-The data of each build's top-level tests is merged with that of all unit tests,
-and the lines and branches of ``rtl/`` are counted per build. A line is covered
-when any instance ran it. A branch is an arm of an ``if``, a ``case`` or a
-conditional operator, counted over all instances. The target is 90% of lines and
-90% of branches in each build. The run fails below it, on a failed test and on a
-cover point never hit.
+The two top-level models (one per build) are built once, side by side, and
+their C++ is compiled by sub-makes that share the ``JOBS`` slots of the run,
+with ``-O1`` (``COVERAGE_OPT``), which compiles the megabyte-sized files of the
+models several times faster than Verilator's default ``-Os``. The tests start
+when both models are built and run ``JOBS`` at a time (``TEST_JOBS``). Each
+test writes its own data file, which ``dv/coverage/compact.py`` sums over
+instances and parameter sets before it is kept, so that a line is covered when
+any instance ran it.
 
-A test that fails stops before Verilator writes its data, so a test listed as
-``known`` adds nothing to the figures of its build.
+The data of each build's tests is merged with ``verilator_coverage --write``,
+and the figures are those that ``verilator_coverage --report summary`` prints
+for the merged file, read by ``dv/coverage/report.py``. The tool sorts its
+points into types and prints a figure for each. In Verilator 5.052 a ``line``
+point is a block of statements, an arm of an ``if``-``else if`` chain or an
+item of a ``case``, and a ``branch`` point is one of the two arms of a lone
+``if``, the implied ``else`` included (seen on small modules). The ``line`` and
+``branch`` figures of each build must reach 90%
+(``COVERAGE_TARGET``). The run fails below it, when a figure is missing from
+the summary or cannot be read, on a failed test and on a cover point never hit.
+A test that fails stops before Verilator writes its data, so a failed test adds
+nothing to the figures.
 
 The outputs are written to ``build/coverage/``, as given in the following table.
 
 ==============================  ==============================================================
 File                            Contents
 ==============================  ==============================================================
-``report.txt``                  lines and branches per file and build, the lines and arms not
-                                reached, and the exclusions applied
+``report.txt``                  the summary of ``verilator_coverage`` for each build, and the
+                                line and branch figures against the target
 ``cover_points.txt``            hits of every cover point per build, with the tests that hit it
 ``annotated/BUILD/``            sources with the count of every point, ``%000000`` where no
                                 test reached it
@@ -328,160 +342,83 @@ File                            Contents
 3.1 Exclusions
 --------------
 
-The exclusions are listed with their reasons in ``dv/coverage/exclude.txt`` and
-applied by the report script, which also prints them with the figures. Each line
-holds a file pattern, a selector and the reason. The selectors name code by its
-construct, so they follow the RTL as it changes, and only the last form uses line
-numbers. They are given in the following table.
+The exclusions sit where Verilator reads them. ``dv/coverage/coverage.vlt``, a
+Verilator configuration file given to the coverage models, turns coverage off
+for every file under ``dv/``: the testbenches, the reference model and the
+upset hooks are not design, and without it their points would be counted with
+those of ``rtl/``. It also turns coverage off for Verilator's own std package
+(``verilated_std.sv``), which the testbench's classes pull in. These are the
+only exclusions outside ``rtl/``.
 
-======================  =====================================================================
-Selector                Points left out
-======================  =====================================================================
-``*``                   every point of the file
-``ifndef:MACRO``        lines between ```ifndef MACRO`` and its ```else`` or ```endif``
-``function:A,B``        lines from ``function ... A(`` to its ``endfunction``
-``if-return``           the ``if`` arm of a line ``if (...) return ...;``
-``gated-hold``          the implied ``else`` of an ``always_ff`` clocked by the output of a
-                        ``lul_clock_gate`` whose enable, split at its top-level ``||`` and
-                        with a net replaced by its ``assign``, holds the same terms as the
-                        conditions of the block's leading ``if`` chain
-``hold:A,B``            the implied ``else`` of the leading ``if`` chain of every
-                        ``always_ff`` that assigns ``A`` or ``B``
-``guard:A,B``           the ``else`` arm of an ``if`` or of a conditional operator whose
-                        condition compares ``A`` or ``B`` with ``<`` or ``>``
-``N`` or ``N-M``        the given lines
-======================  =====================================================================
+In ``rtl/``, each assertion section, with the helper logic that only the
+assertions read, is closed in ``// verilator coverage_off`` and
+``// verilator coverage_on`` with a comment giving the reason. All 18 files of
+``rtl/`` that hold such a section carry the pragmas. The other files have no
+code that is not design (the ``$error`` of an unsupported width in the SECDED
+coders is elaborated only for such a width and gives no point).
 
-The exclusions in use are given in the following table.
-
-============================  ======================================  ==========================================================
-Files                         Selector                                Reason
-============================  ======================================  ==========================================================
-``rtl/*.sv``                  ``ifndef:SYNTHESIS``                    assertions and their helper logic, absent from the
-                                                                      synthesized design
-``rtl/lul_barrel.sv``,        ``*``                                   build wrappers, the testbench instantiates ``lul_top``
-``rtl/lul_endcap.sv``                                                 directly
-``rtl/prim/lul_row_csa.sv``   ``function:rows_at,tree_levels``        constant functions, run only at elaboration
-``rtl/lul_mac_array.sv``      ``function:tree_correction``            constant function, run only at elaboration
-``rtl/lul_activation.sv``     ``function:cell_constant,``             constant functions, run only at elaboration
-                              ``hidden_constant``
-``rtl/*.sv``                  ``if-return``                           Verilator 5.052 never counts this arm, the ``else`` arm
-                                                                      is kept
-``rtl/lul_fault_manager.sv``  ``function:buffer_of,latest_buffer``    choice on the number of copies, one arm per build
-``rtl/lul_sequencer.sv``      ``function:pass_rotation``              choice on the number of copies, one arm per build
-``rtl/*.sv``                  ``gated-hold``                          the arm runs only on a clock edge that the gate's
-                                                                      enable did not ask for, which takes an upset of the
-                                                                      gate latch
-``rtl/lul_param_store.sv``    ``guard:port_word,``                    word index guards, the register file passes window
-                              ``scrub_q.read_word``                   bytes below 464 only, and the check and the scrubber
-                                                                      count words 0 to 57 only
-``rtl/prim/lul_row_csa.sv``   ``guard:Rows``                          every row sum of the design has more than one row
-============================  ======================================  ==========================================================
-
-Note that the ``if``-``return`` rule rests on a small module run under Verilator
-5.052, in which such an arm taken five times was counted zero times while its
-``else`` arm was counted correctly. The two function rules on the number of
-copies leave out the whole function, so the third-pass arm of ``buffer_of`` is
-not counted either.
-
-The ``gated-hold`` rule leaves out 15 arms in nine files on this tree, listed in
-the following table. The tests ``gate_latch_upset`` and ``tmr_gate_upset`` flip
-gate latches and reach some of these arms, but the arms are left out whatever
-the tests reach, because they exist for upsets alone.
-
-=============================  =================================================================
-File                           Registers whose hold arm is left out
-=============================  =================================================================
-``lul_activation.sv``          cell digits, result stage
-``lul_candidate_queue.sv``     candidate headers
-``lul_i2c_target.sv``          SDA driver state
-``lul_ingest_layer.sv``        store entries, head register
-``lul_mac_array.sv``           multiply stage, lane inputs, sum stage, output stage
-``lul_output.sv``              output queue entries
-``lul_regfile.sv``             unit status copy, guarded configuration
-``prim/lul_fifo.sv``           FIFO entries
-``prim/lul_tmr_reg.sv``        each TMR copy (load, refresh and reset are the gate's terms)
-=============================  =================================================================
+The former exclusion list, ``dv/coverage/exclude.txt``, applied by the report
+script, is gone. Its other rules are not replaced, so the code they named now
+counts in the figures: the constant functions of ``lul_row_csa``,
+``lul_mac_array`` and ``lul_activation``, the ``if`` arm of ``if (...) return``
+in functions, the functions that choose on the number of copies, the hold arms
+of gated registers that only an upset gate latch reaches, the word-index guards
+of the parameter store and the one-row guard of ``lul_row_csa``. The build
+wrappers ``lul_barrel`` and ``lul_endcap`` give no points, since the testbench
+instantiates ``lul_top``.
 
 3.2 Results
 -----------
 
-A full run of ``make coverage`` has not been completed. On this tree the models
-were built and the tests run piecewise with the commands of the target (the
-model rule, ``run_test.sh`` and ``run_tests.sh``), on the shared 8-core machine at
-a load average of 75 to 140. The fault, review and slow-control tests were run
-first, because they reach the rarest code. The figures in the following table
-were written by the report script from the data on disk when this section was
-written, with the exclusions of section 3.1. They are a lower bound for the
-full suite.
+The run of the following tables was made on this tree with the commands of
+``make coverage`` taken one step at a time, so that the models were built once
+(``coverage-model-BUILD``), the tests were run by the recipe of
+``coverage-tests`` with two at once, and ``make coverage-report`` read the
+data. It ran on the shared machine at load averages of 40 to 50. Its models
+were built before ``dv/coverage/coverage.vlt`` left out Verilator's own std
+package (``verilated_std.sv``, which the testbench's classes pull in), so the
+summary of the tool counted 19 line and 6 branch points of that file. The
+figures of ``rtl/`` alone were taken from the same data with those points
+deleted, which the configuration file now does at build time. Both are given in
+the following table.
 
-=======  ==============  ======================  ==================  ================
-Build    Top-level runs  Lines                   Branches            Cover points hit
-=======  ==============  ======================  ==================  ================
-Barrel   18              1,524 of 1,530 (99.6%)  591 of 599 (98.7%)  16 of 29
-End-cap  16              1,524 of 1,530 (99.6%)  591 of 599 (98.7%)  16 of 29
-=======  ==============  ======================  ==================  ================
+=======  ===========  ======================  ======================  ======================
+Build    Runs passed  Summary, lines          Summary, branches       ``rtl/`` alone,
+                                                                      branches
+=======  ===========  ======================  ======================  ======================
+Barrel   16 of 18     94.0% (422 of 449)      89.2% (503 of 564)      89.96% (502 of 558)
+End-cap  16 of 19     94.0% (422 of 449)      89.0% (495 of 556)      89.8% (494 of 550)
+=======  ===========  ======================  ======================  ======================
 
-The runs were those of ``upset_third_pass``, ``double_fault_step``,
-``double_fault_head``, ``upset_tmr``, ``upset_fifo_head``, ``upset_event``,
-``upset_queue``, ``upset_output_queue``, ``dr03_buffers``,
-``config_parity_road``, ``config_parity_register``,
-``road_write_during_writeout``, ``gate_enable_upset``, ``upset_lane_register``
-and ``tmr_gate_upset`` on both builds, ``i2c_min_timing``, ``upset_head_match``
-and ``min_hits_upset`` on the barrel build and ``gate_latch_upset`` on the
-end-cap build. ``min_hits_upset`` ran on a second barrel model built after the
-test was added, from the same RTL. The data of the unit tests ``datapath``,
-``engine``, ``i2c``, ``param``, ``prim`` and ``road`` is merged into both
-builds. The unit model ``ingest`` had not finished compiling.
+The lines of ``rtl/`` alone were 96.7% (416 of 430) in the barrel build and
+96.3% (414 of 430) in the end-cap build. The branch figure misses the target of
+90% in both builds, by one branch in the barrel build and by two in the
+end-cap build, so ``make coverage`` fails on this tree. Five runs of the list
+failed and gave no data: ``upset_third_pass`` and ``double_fault_step`` on both
+builds and ``upset_tmr`` on the end-cap build. ``upset_third_pass`` fails on the
+event-driven simulator as well, with the first-pass upset applied and no third
+pass started, so no mismatch and no vote (MISMATCH 0, expected 1). The
+``double_fault_step`` runs fail with no uncorrectable abort of the upset step.
+``upset_tmr`` on the end-cap build stops on the assertion ``a_copies_agree``
+of ``lul_tmr_reg`` in the ingest crossing counter after an upset of one copy.
 
-Every top-level run under coverage took 2,900 cycles per second of CPU time on
-the barrel model and 3,200 on the end-cap model. The runs of this session
-averaged 560,000 cycles, about half of them the parameter load over I2C, so
-the 138 runs of ``tests.list`` need about 7.5 hours of CPU time, to which the
-unit tests and the model builds add. On 8 free cores
-``make coverage`` would take about an hour, and with ``JOBS=4`` about two
-hours. It does not fit in half an hour beside the other CI targets without
-shorter runs, for example a parameter load through a testbench hook in
-coverage runs only, which was not made. The measured steps are given in the
-following table.
+The branches not reached lie mostly in the register file (10 and 11), the MAC
+array (8), the parameter store (7) and the fault manager (5). In the MAC array,
+four are the ``if`` arms of ``if (...) return`` in ``hard_sigmoid`` and
+``hard_tanh``, which Verilator 5.052 counts as never taken although saturated
+cells were reached (``cell_saturated``), and four are the implied ``else`` arms
+of registers clocked through a gate opened by the same condition. The former
+exclusion list left out both kinds, and they are counted now. The other files'
+arms were not sorted in this session.
 
-==============================  ==============  ==============  ==========================================
-Step                            CPU time        Wall time       Conditions
-==============================  ==============  ==============  ==========================================
-``tb_top`` verilated            28 s            2.9 min         one build, load average about 100
-``tb_top`` model compiled       not measured    31.5 min        one build, ``JOBS=2``, load average 80 to 90
-``i2c_min_timing`` (barrel)     143 s           5.3 min         394,000 cycles
-``double_fault_step`` (barrel)  212 s           about 30 min    617,000 cycles, three runs at once
-``min_hits_upset`` (barrel)     164 s           6.2 min         526,000 cycles, alone
-==============================  ==============  ==============  ==========================================
+The times of the run are given in the following table.
 
-3.3 Code not reached
---------------------
-
-The lines and arms of ``rtl/`` that no run of section 3.2 reached are listed by
-unit in the following table, with what was done about each. A later test is a
-test of ``tests.list`` that had not run under coverage and whose stimulus is
-meant to reach the code, which has therefore not been shown. The two arms
-marked "neither" are left in the figures.
-
-========================  ============================================  ========  ============================================================
-File                      Code                                          Build     Status
-========================  ============================================  ========  ============================================================
-``lul_i2c_target.sv``     ``StateReadAck`` with neither SCL edge        both      neither: in that state the engine gate opens only on an SCL
-                                                                                  edge, START or STOP, because the read answer came eight SCL
-                                                                                  bits earlier
-``lul_i2c_target.sv``     SDA driver waiting for a register answer      both      neither: the register file answers in fewer than 8 cycles,
-                          after its 8-cycle hold                                  so the driver never waits
-``lul_ingest_layer.sv``   head taken from the store while N moves       both      later test ``dr02_closing_hit``, unit test ``ingest``
-``lul_ingest_layer.sv``   newest crossing held on a refused hit         both      later test ``counters_hits``
-``lul_param_store.sv``    scrubber tick kept during a stall             both      later test ``scrub_host_write``
-``lul_road_builder.sv``   reset of the road-table entries               both      later test ``reset_mid_traffic``, not reached by the unit
-                                                                                  test ``road``, whose one reset starts at time zero, where
-                                                                                  Verilator saw no falling edge, and the data gate stays closed
-                                                                                  in reset
-``lul_road_builder.sv``   reset of the write-out registers              both      later test ``reset_mid_traffic``, not reached by the unit
-                                                                                  test ``road`` for the same reason
-========================  ============================================  ========  ============================================================
+==============================  ==========  ===========  ===================================
+Step                            CPU time    Wall time    Conditions
+==============================  ==========  ===========  ===================================
+both models built               885 s       15 min       2 compile jobs, ``-O1``
+37 runs of the list             3,862 s     58 min       2 at once, 104 s of CPU time a run
+==============================  ==========  ===========  ===================================
 
 4. Formal proofs
 ================
@@ -873,26 +810,26 @@ Target              Contents                                                  Jo
 ==================  ========================================================  ====================
 ``lint``            Verilator ``-Wall`` and slang, both builds                1 per build
 ``elab``            synthesis lint, latches, loops and undriven nets refused  1 per build
-``test``            unit tests and top-level tests on the event-driven        6 tests at once (8
-                    simulator, model cross-check, accuracy of the barrel      without coverage),
-                    build                                                     Verilator with 3
+``test``            unit tests and top-level tests on the event-driven        8 tests at once,
+                    simulator, model cross-check, accuracy of the barrel      Verilator with 2
+                    build
+``coverage``        line, branch and cover-point coverage of section 3        4 compile jobs over
+                                                                              both models, then
+                                                                              4 tests at once
 ``formal``          formal proofs of section 4                                1 per proof
 ``mutants``         deliberate bugs, each run on the test that catches it     2
-``upsets-short``    500 single-bit upsets per build                           2
-``coverage``        line, branch and cover-point coverage of section 3        3 per model build,
-                                                                              6 tests at once
 ==================  ========================================================  ====================
 
 The jobs add up to more than the 8 cores while the short targets run, so that
 the cores stay busy when only the tests and coverage are left. The unit tests
 and the formal proofs are make prerequisites, and they share the 8 job slots of
 ``make ci`` (``CI_SLOTS``) with the targets, so they run in parallel once the
-short targets have given their slots back. Coverage runs with ``JOBS=3``,
-which sets both how many of its Verilator models compile at once and the
-compile jobs of each. A compile job of the top-level model takes up to 1 GB,
-and more jobs beside the other targets could exhaust the 24 GB of the machine.
-Its top-level tests run six at once (``TEST_JOBS``). ``CI_TARGETS`` in the
-environment chooses the targets, for example a timing run without coverage.
+short targets have given their slots back. A compile job of a top-level
+Verilator model takes up to 1 GB, so coverage keeps to 4 compile jobs beside
+the other targets. ``upsets-short`` (500 upsets per build) is not in the
+default list because it does not fit in the half hour beside the others
+(section 5.4). ``CI_TARGETS`` in the environment chooses the targets, for
+example ``CI_TARGETS="lint elab test coverage formal mutants upsets-short"``.
 
 5.2 Test order
 --------------
@@ -944,62 +881,37 @@ A large part of a top-level test is the bring-up before the first road. In
 5.4 Times
 ---------
 
-The times of the following table were measured on this tree in fresh clones,
-run as CI runs them (``.ci/run`` with an empty ``HOME``) but without coverage
-(``CI_TARGETS``). Other work held the shared 8-core machine at load averages of
-50 to 120 throughout, and the disks were busy, so the wall times are several
-times those of an idle machine and the CPU times are upper figures.
+A full run of ``make ci`` with coverage has not been made on this tree, because
+the machine was shared with other work and each session keeps to two
+simulation jobs. The wall time of CI is therefore an estimate, built from the
+CPU time of each part measured on this tree or the one before it, at load
+averages of 45 to 50 on the 8 cores. The CPU time of a run grows with the load,
+so the figures are upper figures. They are given in the following table.
 
-==================  ================  ==========  ===============================================
-Target              Wall time         CPU time    Notes
-==================  ================  ==========  ===============================================
-``lint``            126 s, 418 s      31 s        two runs
-``elab``            33 s, 45 s        5 s         two runs
-``formal``          804 s                         six proofs side by side, all passed
-``test``            not finished      3,275 s     stopped after 121 minutes, see below
-``mutants``         not finished      465 s       stopped after 121 minutes, 13 of 30 mutants
-                                                  run, each killed
-``upsets-short``    not finished      426 s       stopped after 121 minutes, site tables made
-                                                  and checked, chunks running
-``coverage``        not run here                  its time is given with the figures of
-                                                  section 3
-==================  ================  ==========  ===============================================
+=============================  ==============  =====================================================
+Part                           CPU time        Measured as
+=============================  ==============  =====================================================
+``lint``, ``elab``             31 s, 5 s       two runs on an earlier tree
+top-level tests, event-driven  about 14,600 s  179 runs at the mean of 34 runs of ``make tests``
+                                               (81.5 s), the longest ``single_road`` at 222 s
+coverage models, both builds   885 s           ``coverage-model-BUILD``, 15 min wall with 2 jobs
+coverage tests                 3,862 s         37 runs of the list, 104 s a run (section 3.2)
+``formal``                     1,501 s         all 12 proofs passed, the longest
+                                               (``fault_manager``) 420 s of CPU time
+``mutants``                    1,308 s         30 mutants, all killed, 39 min wall with 2 jobs
+unit tests, model check,       not measured
+accuracy run
+=============================  ==============  =====================================================
 
-A full run of ``make ci`` has therefore not been timed. When the run was
-stopped, the unit tests and the model cross-check had passed, the Verilator
-build of the accuracy run was still compiling, and 24 top-level tests had
-ended. The 22 that passed are listed with their CPU times in the following
-table. Their wall times were 10 to 58 minutes. Both ``single_road`` tests were
-stopped by the time-out of 5,400 s after 211 and 205 CPU seconds, at cycle
-1,742,363 (barrel) and 1,742,715 (end-cap), after their closing note and before
-their verdict, and failed in that run for this reason alone.
-
-======================  ============  ============
-Test                    Barrel        End-cap
-======================  ============  ============
-``i2c_min_timing``      93 s          89 s
-``latency``             125 s         125 s
-``throughput``          132 s         126 s
-``random_traffic``      102 s, 91 s   110 s
-``shared_hit``          91 s          83 s
-``queue_overflow``      98 s          96 s
-``saturation``          94 s          82 s
-``reload_mid_road``     127 s         133 s
-``reset_mid_traffic``   106 s         not ended
-``random_init``         63 s          61 s
-``dr01_orbit_wrap``     74 s          77 s
-======================  ============  ============
-
-The tests took about 100 CPU seconds each under this load. At a load average
-of 55 to 60 ``latency`` took 69 to 94 CPU seconds instead of 125, so on an idle
-machine a test may take some 55 to 75% of the figures above. The 135 top-level
-tests then take some 2.1 CPU hours on an idle machine and 3.8 under this load,
-which is 15 to 28 minutes of all 8 cores for the event-driven tests alone. Coverage runs the same tests once
-more under Verilator, where ``single_road`` took 6.5 CPU minutes on the barrel
-model in an earlier run and each top-level model took 14 to 19 minutes to build
-with two jobs under load. So ``make ci`` with coverage is not expected to finish
-in half an hour on 8 cores, however the targets are laid out. A shorter bring-up in the
-testbench would cut the time of every test.
+The measured parts add up to about 22,200 CPU seconds, or 46 minutes of all 8
+cores. On an idle machine a run takes some 55 to 75% of these CPU times
+(section 5.3), which gives 25 to 35 minutes for the measured parts alone, with
+the unit tests, the model check and the Verilator build and run of the
+accuracy target still to be added. ``make ci`` is therefore not expected to
+finish in half an hour on 8 cores, and the estimate is 30 to 40 minutes. The
+event-driven top-level tests are two thirds of the CPU time, so they run eight
+at once and fill the machine after the other targets have ended. No target is
+dropped to meet the half hour.
 
 The full campaign of ``make upsets`` (5,000 upsets per build) stays outside CI.
 It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
@@ -1007,21 +919,24 @@ It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
 6. Known failures and limits
 ============================
 
-- The cover points are counted in the testbench because Verilator reports no
-  covergroup coverage. The covergroup ``cg_points`` is sampled in both
-  simulators, and only the event-driven simulator reports its coverage.
+- The cover points are counted in the testbench as well as in the covergroup
+  ``cg_points``. The summary of ``verilator_coverage`` gives the covergroup per
+  build, where a point that only the other build reaches counts as missed, so
+  ``make coverage`` judges the counts of the logs over both builds and prints
+  the covergroup figure beside them.
 - Line and branch coverage is measured per source line over all instances, so a
   line run by one datapath copy covers the same line of the other copy.
-- Exclusions that name functions follow the source by name, but a change of
-  the ``if``-``return`` form or of a function name changes what is left out.
-  The ``gated-hold`` rule compares the enable and the conditions as text, so a
-  gate enable rewritten into an equivalent form stops matching and its arm is
-  counted again.
-- A test that stops on an error writes no coverage data, so the ``known``
-  runs (``gate_latch_upset`` on the barrel build, ``lap_threshold`` on both)
-  add nothing to the figures.
-- ``make coverage`` needs about 8 hours of CPU time (section 3.2) and is not
-  in CI. No full run of it has completed.
+- The coverage pragmas of ``rtl/`` are comments that Verilator reads. A new
+  assertion section placed outside them counts as design until its own pragmas
+  are added.
+- A test that stops on an error writes no coverage data, so a failed run
+  adds nothing to the figures.
+- ``make coverage`` fails on this tree. The branches of ``rtl/`` reach 89.96%
+  (barrel) and 89.8% (end-cap) against 90%, with five runs of the list failing
+  (section 3.2).
+- CI runs the unit tests and 142 of the 179 top-level runs on the
+  event-driven simulator only. ``make units`` and ``make tests-vl`` run them
+  under Verilator outside CI.
 
 7. Netlist checks
 =================
