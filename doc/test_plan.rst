@@ -948,19 +948,19 @@ The netlists are checked by equivalence with the RTL and by top-level tests in
 the event-driven simulator with the kit's cell models and no timing. The
 targets are listed in the following table. They run outside CI.
 
-========================  ==================================================================
-Target                    Check
-========================  ==================================================================
-``equivalence-synth-BUILD``   the synthesized netlist equals the RTL
-``equivalence-layout-BUILD``  the routed netlist equals the synthesized netlist, flop by flop
-``equivalence-BUILD``         both of the above, which carry the routed netlist to the RTL
-``equivalence-routed-BUILD``  the routed netlist equals the RTL, in one proof as long as the first
-``gls-BUILD``             ``throughput`` on the synthesized netlist from unknown values,
-                          with the control outputs known after reset
-``gls-upsets-BUILD``      ``upset_tmr``, ``upset_param_scrub`` and ``gls_weight_upset`` on
-                          the routed netlist, or on the synthesized one while none exists
-``signoff``               all of the above, both builds
-========================  ==================================================================
+==============================  =====================================================================
+Target                          Check
+==============================  =====================================================================
+``equivalence-synth-BUILD``     the synthesized netlist equals the RTL
+``equivalence-layout-BUILD``    the routed netlist equals the synthesized netlist, flop by flop
+``equivalence-BUILD``           both of the above, which carry the routed netlist to the RTL
+``equivalence-routed-BUILD``    the routed netlist equals the RTL, in one proof as long as the first
+``gls-BUILD``                   ``throughput`` on the synthesized netlist from unknown values,
+                                with the control outputs known after reset
+``gls-upsets-BUILD``            ``upset_tmr``, ``upset_param_scrub`` and ``gls_weight_upset`` on
+                                the routed netlist, or on the synthesized one while none exists
+``signoff``                     all of the above, both builds
+==============================  =====================================================================
 
 The proof against the RTL runs synthesis again with a reference of the RTL and
 the inner stages written beside the netlist, and the new netlist is compared
