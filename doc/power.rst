@@ -332,7 +332,11 @@ gives a worst slack of +0.050 ns by its layout estimate (+0.001 ns before). In
 its netlist view no endpoint of a MAC array fails, but 26 endpoints of the
 sequencer and the parameter store miss by up to 0.655 ns (15 by up to 0.018 ns
 before), on paths from the candidate queue and the parameter port whose RTL
-did not change. Section 3.2 gives the whole block after the change.
+did not change. On this tree ``make synth`` gives +0.031 ns (barrel) and
++0.006 ns (end-cap) by the layout estimate. In the netlist view 3 endpoints of
+the barrel build miss by up to 0.045 ns and 38 of the end-cap build by up to
+0.391 ns, all in the ingest, the sequencer and the parameter store. Section 3.2
+gives the power of the whole block after the change.
 
 Operand isolation of the stages of the activation unit was not built. Those
 stages take their operands from registers that hold while their valid is low,
