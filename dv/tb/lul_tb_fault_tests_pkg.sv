@@ -274,8 +274,11 @@ package lul_tb_fault_tests_pkg;
       env.expect_count("CORRECTED_FIRST", env.copies == 2, env.copies == 2);
       env.expect_count("DOUBLE_FAULT", env.copies == 1, env.copies == 1);
       read_faults(prior);
-      arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, 3);
-      arm(1, FtProduct, FmLoad, 0, 13, 11, -1, 0, 2, 0, 3);
+      // Product targets reach the sum word of a lane group, so each upset
+      // is put on the tree that holds gate g in its pass. The forget gate
+      // of the first step meets c = 0 and would mask it.
+      arm(0, FtProduct, FmLoad, 0, 14, 9, -1, 0, 0, 0, 3);
+      arm(1, FtProduct, FmLoad, 0, (env.copies == 2) ? 13 : 12, 11, -1, 0, 2, 0, 3);
       one_road();
       disarm(0);
       disarm(1);
@@ -322,8 +325,10 @@ package lul_tb_fault_tests_pkg;
         // both head results of whichever slot runs the road
         for (int ch = 0; ch < 4; ch++) arm(ch, FtHeadResult, FmLoad, ch / 2, ch % 2, ch % 2);
       end else begin
-        arm(0, FtProduct, FmLoad, 0, 13, 9, -1, 0, 0, 0, unit);
-        arm(1, FtProduct, FmLoad, second_copy, 13, 11, -1, 0, second_pass, 0, unit);
+        // tree of gate g in each first pass, as in upset_third_pass
+        arm(0, FtProduct, FmLoad, 0, 14, 9, -1, 0, 0, 0, unit);
+        arm(1, FtProduct, FmLoad, second_copy, (env.copies == 2) ? 14 : 13, 11, -1, 0,
+            second_pass, 0, unit);
       end
       one_road();
       for (int ch = 0; ch < (head ? 4 : 2); ch++) disarm(ch);
