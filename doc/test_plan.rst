@@ -402,7 +402,13 @@ pass started, so no mismatch and no vote (MISMATCH 0, expected 1). The
 ``upset_tmr`` on the end-cap build stops on the assertion ``a_copies_agree``
 of ``lul_tmr_reg`` in the ingest crossing counter after an upset of one copy.
 
-The branches not reached lie mostly in the register file (10 and 11), the MAC
+After the run, ``upset_param_scrub`` was run on both builds on the same models
+and passed. Merged with the data of the run, it brings the branches of ``rtl/``
+alone to 90.9% (507 of 558) in the barrel build and 90.5% (498 of 550) in the
+end-cap build, so it was added to the list. A whole ``make coverage`` with the
+new list and the new configuration file has not been run.
+
+The branches not reached by the run lie mostly in the register file (10 and 11), the MAC
 array (8), the parameter store (7) and the fault manager (5). In the MAC array,
 four are the ``if`` arms of ``if (...) return`` in ``hard_sigmoid`` and
 ``hard_tanh``, which Verilator 5.052 counts as never taken although saturated
@@ -931,9 +937,10 @@ It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
   are added.
 - A test that stops on an error writes no coverage data, so a failed run
   adds nothing to the figures.
-- ``make coverage`` fails on this tree. The branches of ``rtl/`` reach 89.96%
-  (barrel) and 89.8% (end-cap) against 90%, with five runs of the list failing
-  (section 3.2).
+- The coverage run of section 3.2 failed, with the branches of ``rtl/`` at
+  89.96% (barrel) and 89.8% (end-cap) against 90% and five runs of the list
+  failing. With ``upset_param_scrub`` added the data reach the target, which a
+  whole ``make coverage`` has not yet confirmed.
 - CI runs the unit tests and 142 of the 179 top-level runs on the
   event-driven simulator only. ``make units`` and ``make tests-vl`` run them
   under Verilator outside CI.
