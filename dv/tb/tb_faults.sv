@@ -306,8 +306,9 @@ module tb_faults
 
   // The copies of a TMR register are checked to agree in the cycle after a
   // load, which an upset right after a load breaks. The builder's buffer
-  // states and the head flags load in most cycles, so that check is switched
-  // off in the upset register until two edges have passed.
+  // states, the head flags and the crossing counter load in most cycles, so
+  // that check is switched off in the upset register until two edges have
+  // passed.
   int quiet_cycles = 0;
   int flags_quiet = 0;
 
@@ -329,6 +330,7 @@ module tb_faults
       if (quiet_cycles == 0) begin
         $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
         $asserton(0, `LUL_LAYER.u_head_flags);
+        $asserton(0, `LUL_DUT.u_ingest.u_counter);
         $asserton(0, `LUL_LATE0);
 `ifndef LUL_ENDCAP
         $asserton(0, `LUL_LATE1);
@@ -346,6 +348,10 @@ module tb_faults
     end
     if (target == FtHeadFlags) begin
       $assertoff(0, `LUL_LAYER.u_head_flags);
+      quiet_cycles = 3;
+    end
+    if (target == FtCounter) begin
+      $assertoff(0, `LUL_DUT.u_ingest.u_counter);
       quiet_cycles = 3;
     end
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
