@@ -115,8 +115,8 @@ module lul_fault_manager
   logic            clear_third  [Slots];
   commit_t         commit_q;
   commit_t         commit_d;
-  logic            root_clk;
-  logic  [    2:0] copy_root_clk;
+  logic  [Copies-1:0] root_clk;
+  logic  [       2:0] copy_root_clk;
 
   // Each buffer of each slot has its own gate, opened by a result for it. The write condition
   // stays on every entry, because an extra edge from an upset gate latch must not load the
@@ -140,7 +140,7 @@ module lul_fault_manager
       end
 
       lul_clock_gate u_clock_gate_buffer (
-          .clk_i        (root_clk),
+          .clk_i        (root_clk[b%Copies]),
           .enable_i     (buffer_enable),
           .test_enable_i(1'b0),
           .clk_o        (buffer_clk)
@@ -335,12 +335,17 @@ module lul_fault_manager
   assign wake_voted  = (wake_q[0] & wake_q[1]) | (wake_q[0] & wake_q[2]) | (wake_q[1] & wake_q[2]);
   assign root_enable = wake_voted || wake_now;
 
-  lul_clock_gate u_root_gate (
-      .clk_i        (clk_i),
-      .enable_i     (root_enable),
-      .test_enable_i(1'b0),
-      .clk_o        (root_clk)
-  );
+  // The buffers that each datapath copy writes sit behind a data root of their own. With one
+  // root for all, a lost edge in the cycle that both copies' results arrive would leave both
+  // buffers stale and equal, and the compare would commit the stale step.
+  for (genvar k = 0; k < Copies; k++) begin : g_data_root
+    lul_clock_gate u_root_gate (
+        .clk_i        (clk_i),
+        .enable_i     (root_enable),
+        .test_enable_i(1'b0),
+        .clk_o        (root_clk[k])
+    );
+  end
 
   for (genvar k = 0; k < 3; k++) begin : g_copy_root
     lul_clock_gate u_copy_root_gate (

@@ -444,7 +444,9 @@ module tb_faults
   // have copy roots only.
   function automatic void flip_root_gate(int index, int copy);
     case ({4'(index), 2'(copy)})
-      {4'd5, 2'd0}: `LUL_ROOT_FM.u_root_gate.enable_q = !`LUL_ROOT_FM.u_root_gate.enable_q;
+      {4'd5, 2'd0}:
+      `LUL_ROOT_FM.g_data_root[0].u_root_gate.enable_q =
+          !`LUL_ROOT_FM.g_data_root[0].u_root_gate.enable_q;
       {4'd5, 2'd1}:
       `LUL_ROOT_FM.g_copy_root[0].u_copy_root_gate.enable_q =
           !`LUL_ROOT_FM.g_copy_root[0].u_copy_root_gate.enable_q;
@@ -1210,7 +1212,7 @@ module tb_faults
       16'h0300: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[0].u_copy_root_gate)
       16'h0301: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[1].u_copy_root_gate)
       16'h0302: `LUL_ROOT_OPS(`LUL_DUT.u_sequencer.g_copy_root[2].u_copy_root_gate)
-      16'h04FF: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.u_root_gate)
+      16'h04FF: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_data_root[0].u_root_gate)
       16'h0400: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[0].u_copy_root_gate)
       16'h0401: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[1].u_copy_root_gate)
       16'h0402: `LUL_ROOT_OPS(`LUL_DUT.u_fault_manager.g_copy_root[2].u_copy_root_gate)
