@@ -606,9 +606,12 @@ upset of its head bit alone would leave a slot waiting for a head verdict that
 never comes.
 
 The fault manager, the sequencer and each slot of the sequencer take their
-clocks from root gates of their own on the free clock. A data root
-(``u_root_gate``, clock ``root_clk``) feeds the result-buffer gates of the fault
-manager and the record gate of the sequencer. The slots hold no register outside
+clocks from root gates of their own on the free clock. In the fault manager
+the result buffers that each datapath copy writes have a data root of their own
+(``g_data_root[k].u_root_gate``), so a lost edge of one root leaves one copy's
+result stale, which the compare finds. With one root for both, a lost edge in
+the cycle in which both results arrive would leave both buffers stale and equal.
+The sequencer's data root (``u_root_gate``) feeds its record gate. The slots hold no register outside
 ``lul_tmr_reg`` and have no data root. One root per TMR copy
 (``g_copy_root[k].u_copy_root_gate``) feeds copy k of every ``lul_tmr_reg`` of
 the unit. Every root opens directly on the refresh strobe and in reset, and on
@@ -870,7 +873,7 @@ Crossing counter and its phase      voted, the time base of the ingest
 Entry register of each layer        behind a gate opened by its own ``layer_valid_i``
 Shared tick                         paces the scrubber and the TMR refresh
 Wake registers                      the registered wake terms of the root gates
-Root gates                          one data root and three copy roots per unit
+Root gates                          data roots and three copy roots per unit
 ==================================  ==================================================
 
 6.2 Root gates
