@@ -7,5 +7,5 @@
 coverage_off -file "dv/*"
 coverage_off -file "*/dv/*"
 
-// Verilator's own std package is compiled in for the testbench's classes.
+// The std package that Verilator compiles in for the testbench classes.
 coverage_off -file "*/verilated_std.sv"
