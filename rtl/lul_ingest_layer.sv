@@ -676,11 +676,15 @@ module lul_ingest_layer #(
   else $error("lul_ingest_layer: entry or head loads behind a closed layer gate");
 
   // entry stage: every presented hit is registered whole, and the next cycle
-  // gives it exactly one verdict
+  // gives it exactly one verdict. A hit presented at the edge that releases
+  // reset meets a cleared entry register, so the sampled reset is part of the
+  // antecedent.
+  /* verilator lint_off SYNCASYNCNET */
   a_entry_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |=> entry_valid_q && (entry_hit_q == $past(hit_i)))
+      rst_ni && valid_i |=> entry_valid_q && (entry_hit_q == $past(hit_i)))
   else $error("lul_ingest_layer: presented hit missing from the entry register");
+  /* verilator lint_on SYNCASYNCNET */
 
   a_entry_verdict :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
