@@ -540,14 +540,10 @@ which is also the depth of their base case.
 
 The properties of each proof are listed in the following table. The times are
 the CPU time of the prover, which ``run.sh`` prints, with the clock time in
-parentheses. They were measured in one run of ``make formal`` on the shared
-8-core machine under a load average of 80 to 130, which stretched the clock
-time twenty- to fortyfold. The two ``sequencer_bound`` proofs were timed in
-runs of ``make formal-NAME`` made beside it. The ``candidate_queue`` proof was
-timed in a run of ``make formal-candidate_queue`` under a load average of about
-40, after the pool formed a syndrome for every header. Without ``p_clean`` the
-same proof took 185 s (888 s). In the run of ``make formal`` the ten proofs
-took about 7 minutes of CPU time together.
+parentheses. They were measured in the ``formal`` target of one run of
+``.ci/run``, beside the other CI targets on the 8-core machine under a load
+average of about 35. The twelve proofs took about 21 minutes of CPU time
+together.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +562,7 @@ took about 7 minutes of CPU time together.
        A second copy may be hit once the first is clean again.
      - smtbmc yices
      - k = 20
-     - 1 s (26 s)
+     - 1 s (4 s)
    * - ``fifo``
      - ``lul_fifo`` at depth 4: count equals accepted pushes less pops and
        never exceeds the depth, ``full_o`` and ``empty_o`` follow the count,
@@ -574,7 +570,7 @@ took about 7 minutes of CPU time together.
        is lost or duplicated.
      - abc pdr
      - unbounded
-     - 10 s (213 s)
+     - 10 s (38 s)
    * - ``ingest_layer``
      - The elastic FIFO of ``lul_ingest_layer`` at depth 4: the entry
        register holds each presented hit whole for the next cycle, a hit is
@@ -586,7 +582,7 @@ took about 7 minutes of CPU time together.
        on ``hit_o``.
      - smtbmc bitwuzla
      - k = 3
-     - 12 s (217 s)
+     - 10 s (56 s)
    * - ``candidate_queue``
      - ``lul_candidate_queue`` at 8 entries: the busy entries are exactly the
        candidate being filled, the waiting ones and the ones popped and not yet
@@ -600,7 +596,7 @@ took about 7 minutes of CPU time together.
        because the induction closes far sooner with it).
      - smtbmc bitwuzla
      - k = 3
-     - 96 s (491 s)
+     - 100 s (521 s)
    * - ``fault_manager``, ``fault_manager_endcap``
      - ``lul_fault_manager`` in each build at full size: when the two first
        results (A1 and B1, or P1 and P2) differ in any bit, the verdict
@@ -616,7 +612,7 @@ took about 7 minutes of CPU time together.
        freely, is tracked).
      - smtbmc yices
      - k = 2
-     - 39 s (729 s), 18 s (372 s)
+     - 463 s (2,260 s), 59 s (301 s)
    * - ``sequencer_port``, ``sequencer_port_endcap``
      - ``lul_sequencer`` with both slots in each build, the output port
        stalled at will: a retire on show stays, unchanged, until it is taken
@@ -629,7 +625,7 @@ took about 7 minutes of CPU time together.
        and releases.
      - abc pdr
      - unbounded
-     - 7 s (122 s), 6 s (113 s)
+     - 101 s (523 s), 122 s (637 s)
    * - ``sequencer_bound``, ``sequencer_bound_endcap``
      - ``lul_sequencer`` in each build, a lone road (the pool offers a
        candidate only while both slots are free), the output port ready: a
@@ -641,7 +637,7 @@ took about 7 minutes of CPU time together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 93 s (1338 s), 228 s (3984 s)
+     - 72 s (391 s), 66 s (344 s)
    * - ``sequencer_retire``, ``sequencer_retire_endcap``
      - ``lul_sequencer`` with both slots loading in each build, the output
        port stalled at will: a slot's retire is on the port whenever the
@@ -650,7 +646,7 @@ took about 7 minutes of CPU time together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 101 s (223 s), 117 s (496 s)
+     - 128 s (630 s), 120 s (578 s)
 
 4.3 Retire bound of the sequencer
 ---------------------------------

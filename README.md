@@ -25,13 +25,13 @@ the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
 - One RTL for both builds, chosen by `lul_pkg::lul_cfg_t` (`rtl/lul_barrel.sv`,
   `rtl/lul_endcap.sv`), with request and response structs as type parameters.
 - Age-based hit alignment in SECDED-protected elastic FIFOs, the waiting head
-  included, with drop counters per layer and per reason and a loss flag in the
+  included and written back when corrected, with drop counters per layer and per reason and a loss flag in the
   next decision word. Crossings that fall an orbit behind are closed without an
   event and counted.
 - Road table with staged whole-entry writes and parity, two SECDED-protected
-  event buffers, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and
+  event buffers corrected at the read, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and
   minimum-HT cuts.
-- 16-entry candidate pool with SECDED-protected headers, busy bits, an ordered
+- 16-entry candidate pool with SECDED-protected headers corrected at the head, busy bits, an ordered
   waiting list, release at retire and tail drop.
 - Two interleaved road slots with a four-cycle recurrence loop. Unit 7's h is
   read from the result buffer in the first multiply cycle of the next step, which
@@ -46,8 +46,17 @@ the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
   registers with the configuration error flag in every word.
 - I2C target with a 16-bit register pointer, register file with saturating
   counters and sticky status, and the C register header `sw/lul_regs.h`.
-- Clock gates on every register group that loads on an enable, each TMR copy
-  behind a gate of its own, hold multiplexers kept behind every gate.
+- Clock hierarchy: the free-running clock reaches only the reset and I2C
+  synchronizers, the crossing counter, the wake logic, one entry gate per layer
+  and the root gates. Every unit has a data root and a root per TMR copy, woken
+  by its inputs, work under way, a host access or the shared scrub and refresh
+  tick. Leaf gates sit on every register group that loads on an enable, with
+  hold multiplexers kept behind every gate.
+- Quiet idle: each layer's entry register is gated by its own valid, crossings
+  without hits move only the voted crossing counter, and the scrubber and TMR
+  refresh run from one shared tick (SCRUB resets to 255).
+- Radix-4 Booth rows and carry-save lane groups in the MAC arrays, voted stage
+  valids, and verdicts taken only in the cycles the voted schedule expects.
 
 ## Use
 
@@ -60,34 +69,45 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang, both builds), `elab` (the synthesis
 lint with latches refused, both builds), `test` (unit tests and top-level tests on
 the event-driven simulator, the cross-check of the SystemVerilog reference model
-against the Python model, and the accuracy run of the barrel build), `formal`
-(SymbiYosys proofs of the TMR register, the FIFOs, the candidate pool, the fault
-manager and the sequencer's retire port and bound), `mutants` and `upsets-short`
-(500 upsets per build). The targets run side by side, each with a fixed number
-of jobs, each target's log is written to `build/ci/`, and the wall and CPU time
-of every target are printed. `CI_TARGETS` in the environment chooses the
-targets. `.ci/run` installs the Debian and Python packages that CI uses, checks
-every tool and calls it. `make synth` synthesizes both builds and needs
-`PDK_ROOT` to point at the PDK.
+against the Python model, and the accuracy run of the barrel build), `coverage`
+(line and branch coverage of `rtl/` and the cover points under Verilator),
+`formal` (SymbiYosys proofs of the TMR register, the FIFOs, the candidate pool,
+the fault manager and the sequencer's retire port, bound and retire wait) and
+`mutants`. The targets run side by side, each with a fixed number of jobs, each
+target's log is written to `build/ci/`, and the wall and CPU time of every
+target are printed. `CI_TARGETS` in the environment chooses the targets, and
+`upsets-short` (500 upsets per build) runs only when named there. `.ci/run`
+installs the Debian and Python packages that CI uses, checks every tool and
+calls it. `make synth` synthesizes both builds and needs `PDK_ROOT` to point at
+the PDK.
 
-The following targets run outside CI because of their length: `make coverage`
-(the unit and top-level tests under Verilator with line and branch coverage and
-the cover points), `make upsets` (the full campaign of 5,000 upsets per build),
-`make accuracy-endcap`, `make power` (energy and idle power of both builds on
-the synthesized netlist, described in the power estimate document),
+The top-level tests load the parameter banks and the road table by a testbench
+back door, which leaves the block in the state of a front-door load and its
+passing check. The slow-control, reload, power and gate-level tests and one
+random test per build (`random_traffic_front`) load over I2C, and
+`backdoor_load_equal` compares the end states of the two loads. Idle hit lines
+carry random values in every test unless `+STEADY_LINES` is given, which only
+the judged windows of the power run pass.
+
+The following targets run outside CI because of their length: `make upsets`
+(the full campaign of 5,000 upsets per build), `make upsets-short`,
+`make accuracy-endcap`, `make tests-vl` and `make units` (the tests under
+Verilator), `make power` (energy and idle power of both builds on the
+synthesized netlist, described in the power estimate document),
 `make power-routed-BUILD` (the same on the routed netlist with its extracted
 wires and clock tree), `make pnr` (layout of both builds under the OpenROAD
 flow scripts, with routed timing at the slow and fast corners) and
 `make signoff` (the netlist checks below). The simulator, synthesis, router and
 equivalence-checker commands are in `tools/`, whose README gives the tool
-versions.
+versions and explains the race warnings of the synthesis lint.
 
-`make coverage` fails on a failed test, on a cover point that no test hits, and
+`make coverage` runs the top-level tests of `dv/coverage/tests.list` under
+Verilator and fails on a failed test, on a cover point that no test hits, and
 when the line or branch coverage of `rtl/` falls below 90% in either build. The
-merged data, the annotated sources and the report are written to
-`build/coverage/`. The exclusions name code by construct in
-`dv/coverage/exclude.txt` and are explained in the test plan (section 3.1),
-which also lists the cover points.
+figures are read from the summary of `verilator_coverage`. Exclusions are
+coverage pragmas around the assertion sections of `rtl/` and
+`dv/coverage/coverage.vlt`, each with its reason, and are described in the test
+plan (section 3), which also lists the cover points.
 
 `make upsets` runs the single-bit upset campaign. The flip-flop and latch bits
 are taken from the RTL at every run with Yosys and slang, and the site table is
@@ -126,102 +146,114 @@ The specification is `doc/interface.rst`. The design is described in
 ## Measured results
 
 The figures below were measured by the make targets named beside them, on this
-tree except where a row names an earlier tree. "Before the gating" is the tree
-before the clock gates and the third-review fixes. "Before the power changes"
-is the tree before the quieted ingest layers and the gated result entries of
-the fault manager, whose RTL differs from this one in the ingest, the fault
-manager, the MAC trees and the parameter store's scrubber.
+tree except where a row names an earlier tree. "Before the second data root" is
+the tree before the fault manager's data root per datapath copy, which differs
+from this one in that gate alone. "Before the power changes" is the tree before
+the root gates, the entry registers and the carry-save lane groups. "Before the
+gating" is the tree before the leaf clock gates and the third-review fixes.
 
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
-| Single 32-hit road latency | 387 cycles (4.84 us) | 645 cycles (8.06 us) | 416 / 672 cycles | `make tests` (test `latency`) |
-| Back-to-back 32-hit roads | 313,143 per s | 157,664 per s | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
-| Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
-| Worst setup slack at 80 MHz, slow corner, layout estimate | +0.001 ns | +0.005 ns | 0 ns | `make synth` |
-| Worst setup slack, netlist with wire loads by fan-out, no repair | -0.018 ns | +0.260 ns | 0 ns | `make synth` |
-| Failing endpoints in that netlist view | 15 of 54,199 | 0 of 52,231 | 0 | `make synth` |
-| Cells, flops, clock gates, area | 329,625, 36,808, 932, 4.81 mm2 | 290,430, 34,890, 906, 4.34 mm2 | | `make synth` |
-| RAM macros (candidate pool only) | 2 | 2 | 2 | `make synth` |
-| Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,446 of 4,446, 0, 0 | 4,446 of 4,446, 0, 0 | all, 0, 0 | `make synth` |
+| Single 32-hit road latency, hits in cycle 0 / 1 of the crossing | 388 / 387 cycles (4.85 us) | 646 / 645 cycles (8.08 us) | 416 / 672 cycles | `make tests` (test `latency`) |
+| 32-hit roads offered, and words leaving, per s | 303,030, 302,467 | 151,515, 151,001 | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
+| Scores within 2/256 of the float model, 20,000 roads (barrel before the power changes, end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model (barrel before the power changes, end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate (before the second data root) | +0.031 ns | +0.006 ns | 0 ns | `make synth` |
+| Worst setup slack, netlist with wire loads by fan-out, no repair (before the second data root) | -0.045 ns | -0.391 ns | 0 ns | `make synth` |
+| Failing endpoints in that netlist view | 3 of 55,259 | 38 of 53,752 | 0 | `make synth` |
+| Cells, flops, clock gates, area (before the second data root) | 353,312, 37,519, 1,032, 5.09 mm2 | 308,463, 36,119, 994, 4.58 mm2 | | `make synth` |
+| Flops and clock gates on the free-running clock (before the second data root) | 50, 96 | 50, 88 | | `make synth` |
+| Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,722 of 4,722, 0, 0 | 4,653 of 4,653, 0, 0 | all, 0, 0 | `make synth` |
+| Energy per 32-hit road, back to back, synthesized netlist, typical / slow corner (before the second data root) | 116.5 / 93.3 nJ | 122.8 / 98.7 nJ | 50 nJ (barrel, routed) | `make power` |
+| Idle power, synthesized netlist, typical corner, steady / random hit lines (before the second data root) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
+| MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
+| Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
 | Routed layout, whole block (before the power changes): router DRC violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | `make pnr` |
 | Routed setup slack slow / fast, hold slack slow / fast (before the power changes) | +0.184 / +5.091 ns, +0.156 / +0.061 ns | +0.289 / +5.205 ns, +0.141 / +0.068 ns | >= 0 | `make pnr` |
-| Energy per 32-hit road, back to back, synthesized netlist, typical corner | 136.4 nJ | 176.8 nJ (before the power changes) | 50 nJ (barrel) | `make power` |
-| Idle power, synthesized netlist, typical corner | 2.93 mW | 6.53 mW (before the power changes) | 0.4 mW | `make power` |
-| Energy per road and idle power, routed netlist with its clock tree and wires, typical corner (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| Top-level tests, both builds, event-driven simulator | 147 listed, 147 passed (one of them listed as known) | | | `make tests` |
-| Line and branch coverage of `rtl/`, partial run (18 barrel and 16 end-cap top-level tests, six unit tests) | 99.6%, 98.7%; 16 of 29 cover points | 99.6%, 98.7% | 90%, 90%, all points | `make coverage` (not completed) |
-| Formal proofs (unbounded) | 12 of 12 pass (the sequencer's step bound for a lone road) | | all | `make formal` |
-| Single-bit upsets ending with every word correct (before the gating) | 4,975 (99.50%) of 5,000 | 4,967 (99.34%) of 5,000 | 99% | `make upsets` |
-| Single-bit upsets ending with a silent wrong word (before the gating) | 0 (0.00%) | 1 (0.02%) | at most 0.2% | `make upsets` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 98.60% (known miss), 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
-| Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
+| Top-level tests, both builds, event-driven simulator | 179 listed, of which 2 (`root_gate_upset`) listed as known; the first 89 of a CI run passed apart from `reset_cut_traffic`, whose assertion was corrected since and which then passed | | | `make tests` |
+| Line and branch coverage of `rtl/` (Verilator summary), cover points hit over both builds, in runs of the coverage list made one by one on the tree before the second data root | 96.7%, 90.9% of the merged data, 29 of 29 | 96.3%, 90.5% | 90%, 90%, 29 of 29 | `make coverage` (not completed as one run) |
+| Formal proofs (unbounded), in a CI run before the last assertion change | 12 of 12 pass | | all | `make formal` |
+| Mutants killed or proved equivalent (deliberate test bugs), in a CI run before the last assertion change | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 100.00%, 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
+| Single-bit upsets ending with every word correct, and with a silent wrong word (before the gating) | 99.50%, 0 of 5,000 | 99.34%, 1 of 5,000 | 99%, at most 0.2% | `make upsets` |
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
-| `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed (before the power changes) | pass | `make gls-BUILD` |
+| `throughput` on the synthesized netlist from unknown values, control outputs known after reset (before the power changes) | passed | passed | pass | `make gls-BUILD` |
 | Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
+| `make ci` wall time, 8 cores | not completed on this tree | | 30 min | `.ci/run` |
 
 ## Known issues
 
-- Energy and idle power miss their limits. On the synthesized netlist of this
-  tree the barrel build takes 136.4 nJ per road (limit 50 nJ) and 2.93 mW idle
-  (limit 0.4 mW) at the typical corner. The MAC arrays take 87.5 nJ of each
-  road; operand isolation gains little there, because the 32 steps of a road
-  fill nearly all of its 259-cycle period. The acceptance compares of an empty
-  ingest layer still switch with its hit lines, because gating them put the push
-  path 1.3 ns past the clock. On the routed netlist of the tree before the power
-  changes the figures were 272.4 nJ and 21.84 mW, of which the clock tree takes
-  5.2 mW and the input and hold buffers about 4 mW in idle; part of that is the
-  testbench's random data on the hit lines of layers that are not valid. The
-  routed power of this tree was not measured.
+- Energy and idle power miss their limits. On the synthesized netlist of the
+  tree before the fault manager's second data root, the barrel build takes
+  116.5 nJ per road (limit 50 nJ) at the typical corner, of which the MAC arrays
+  take 70.7 nJ against their budget of 21 nJ, the activation units 12.4 nJ
+  (budget 4), the parameter store 10.9 nJ (6), the road builder and pool 8.4 nJ
+  (2), the fault manager 6.9 nJ (3), the sequencer and control 3.6 nJ (1), the
+  ingest 2.5 nJ (3) and the top level 1.0 nJ (4). The clock tree is not part of
+  that netlist. The budget per unit is in the architecture (section 6.5). Idle
+  power on the same netlist is 0.812 mW with steady hit lines and 0.831 mW with
+  random ones (limit 0.4 mW), of which the ingest takes 0.466 mW. Each of the 50
+  flops on the free clock draws about 5 uW at its clock pin and the 96 gates on
+  the free clock 0.14 mW together, so these sinks alone come near the limit.
+  The routed netlist of this tree was not laid out, so the
+  routed figures, against which the limits are set, were not measured. The
+  Booth rows and carry-save lane groups cut the MAC array from 184.0 pJ to
+  142.3 pJ per issue (`make power-unit-mac_array`). The rest of the gap is not
+  closed.
 - Timing. The netlist view of synthesis (ideal clocks, wire loads by fan-out,
-  no repair) misses 80 MHz by 0.018 ns on 15 endpoints in the barrel build. The
-  routed layouts of both builds of the tree before the power changes meet both
-  corners, the thinnest path ending at the parameter store's scrub code
-  register (+0.184 ns, barrel, slow corner). A layout of this tree reached
-  global routing and was stopped, so `make pnr` has not passed on this tree.
-- The routed layouts leave slew violations on inputs of the second SRAM macro
-  (up to 0.51 ns against 0.38 ns on 124 pins of the barrel build and 0.90 ns
-  against 0.60 ns on 18 pins of the end-cap build), among them address, enable
-  and port-A data pins, and one SRAM output (`B_DOUT[19]`, barrel) drives
-  0.07 pF against 0.06 pF. The layout report does not check these limits. The
-  layouts were checked by the router's DRC only, without the kit's KLayout deck,
-  LVS or a derated extraction at the slow corner.
+  no repair) misses 80 MHz by 0.045 ns on 3 endpoints (barrel) and by 0.391 ns
+  on 38 endpoints (end-cap), from an ingest layer's head flags to the voted
+  open pointer, from the pool's waiting list to a sequencer slot and from the
+  parameter store's port register to its bank state. The layout estimate meets
+  the clock (+0.031 ns and +0.006 ns). `make pnr` has not passed on this tree.
+- The routed layouts of an earlier tree left slew violations on the pins of
+  the second SRAM macro and one capacitance violation. The layout report now
+  fails on any slew, capacitance or fan-out violation, and the flow settings
+  repair them with a margin, which is checked only at the next `make pnr`. The
+  layouts were checked by the router's DRC only, without the kit's KLayout
+  deck, LVS or a derated extraction at the slow corner.
 - Sign-off is partial. The synthesized netlists equal the RTL only with the
-  checker's glitch rule off; with it on, the proof stayed undecided at the
-  parameter store's `crc_q[0]`, one of 74 registers that synthesis keeps
-  inverted. No direct proof of a routed netlist against the RTL was run. The
-  equivalence proofs, the end-cap run from unknown values and the upsets on the
-  routed netlists ran on the tree before the power changes; on the routed
-  end-cap netlist only `upset_tmr` was run.
-- `make coverage` has not completed a full run and is not in CI. A full run
-  needs about 7.5 hours of CPU time, because every top-level test first loads
-  its parameters over I2C, about half of its cycles. A partial run gives 99.6%
-  of lines and 98.7% of branches in both builds and hit 16 of the 29 cover
-  points; no test has been shown to hit `drop_fifo_ecc`.
-- `make ci` exceeds half an hour. In a run of this tree on 8 cores beside other
-  work, the 147 top-level tests alone took 55 minutes, and the whole run took
-  3,750 s. A parameter load by a
-  testbench hook for the tests that are not about I2C would cut it most and is
-  not built.
+  checker's glitch rule off, and the equivalence proofs, gate-level runs and
+  upsets on routed netlists ran on the tree before the power changes.
+- A lost edge of the data root of the road builder or of the output queue
+  gives a word of an earlier road in place of the road's own word, and in the
+  end-cap build a lost edge of the candidate pool's data root gives a wrong
+  score, both without a flag (`root_gate_upset`, listed as known). A lost edge
+  needs an upset of the root's latch that holds it closed across a rising
+  edge. The wake terms themselves are voted. The fault manager's case was fixed
+  by a data root per datapath copy.
+- The full upset campaign (`make upsets`, 5,000 per build) was not run on this
+  tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
+  latch bits among the sites of the barrel build) ended at 100.00% correct in
+  the barrel build and 99.80% in the end-cap build, with no silent wrong word.
+- `make ci` has not completed on this tree. A run stopped after 57 minutes had
+  finished lint, elab, formal (39 minutes) and mutants (38 minutes) and 89 of
+  the 179 top-level tests, so CI exceeds the half hour of the requirements.
+- CI runs the unit tests and most top-level tests on the event-driven
+  simulator only; `make units` and `make tests-vl` run them under Verilator
+  outside CI and were not run in full on this tree. The test `single_flop_gates`
+  passes on both simulators.
+- A waiting pool header is corrected only when it reaches the head, and an
+  event-buffer word only where it is read, without a write-back. Two upsets of
+  one such word while it waits abort the road or discard the event, with a
+  flag. The pool proof injects no upsets, so the rewrite of a head with a
+  single error is checked by simulation only.
 - The sequencer's step bound is proved unbounded for a lone road only. With
-  both slots loading, and for the number of steps per road, the proofs stayed
-  undecided, and those bounds are checked by assertions in the engine unit test
-  alone. The retire wait of a finished road (one ready cycle) is proved with
-  both slots loading.
-- The short upset campaign (500 per build, `make upsets-short`) of this tree
-  ends at 98.60% correct on the barrel build, below the 99% of the
-  requirements, with no silent wrong word. Of the 7 upsets that did not end
-  correct, 5 hit a candidate-pool header (`header_q`, parity only, so the road
-  is aborted with its flag) and 2 an event buffer of the road builder
-  (`event_q`, parity only, so the event is dropped and a word is missing). The
-  draw of 500 differs from the last one because the site table changed. The
-  short campaign reports its correct rate as this known miss and still fails on
-  a silent wrong word, a hang or an unfinished chunk.
-- The full upset campaign and the end-cap accuracy run were not repeated on this
-  tree; CI runs 500 upsets per build. The campaign judges only decision words,
-  and an upset that shows in no word of its own window is charged to a later
-  upset. Gate-latch upsets of the new ingest layer and copy gates ran only in
-  the short campaign.
+  both slots loading, and for the number of steps per road
+  (`sequencer_bound_two`, `sequencer_layers`), the proofs stayed undecided, and
+  those bounds are checked by assertions in the engine unit test alone. The
+  retire wait of a finished road is proved with both slots loading. The
+  fault-manager proof does not state that a third result equal to a first one
+  is committed, and the sequencer proofs do not state which layers a road
+  steps; mutants M25, M21 and M23 pass those proofs and are killed by the
+  engine unit test.
+- Coverage counts the `if (...) return` arms that Verilator 5.052 never marks
+  as taken and the hold arms that only a gate-latch upset reaches, so these
+  count against the figures. A failed test writes no coverage data.
+- The free-running clock also reaches the bunch-reset entry register's copy
+  gates and the sequencer slots' own copy roots and wake flops, beside the
+  sinks listed in the architecture (`make synth`: 50 flops and 96 clock gates
+  on the free clock in the barrel build).
 - A held road-table write was checked at the throughput target
   (`road_write_under_traffic`, no drop and no lapped crossing). Under full
   traffic only the counters of four writes at the default orbit were checked.
@@ -230,11 +262,9 @@ manager, the MAC trees and the parameter store's scrubber.
   move (activation unit, final un-rotation multiplexer). A stuck carry-save
   register of a lane group in the end-cap build aborts every road as
   uncorrectable (test `stuck_lane`).
-- A corrected single-bit error in a waiting FIFO head is not written back, so a
-  second upset in the same word makes it uncorrectable.
-- The synthesis lint reports about 120 races per build (SV-258) where flops on
+- The synthesis lint reports about 140 races per build (SV-258) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
-  that lint, and the simulators order the gated edge correctly.
+  that lint. With the gate's latch visible it reports none (`tools/README.rst`).
 - A surviving mutant is proved equal to its original with Yosys's equivalence
   commands, not with eqy, which split the activation unit into 10,507
   partitions and did not finish in 15 minutes.
