@@ -542,8 +542,7 @@ The properties of each proof are listed in the following table. The times are
 the CPU time of the prover, which ``run.sh`` prints, with the clock time in
 parentheses. They were measured in the ``formal`` target of one run of
 ``.ci/run``, beside the other CI targets on the 8-core machine under a load
-average of about 35. The twelve proofs took about 21 minutes of CPU time
-together.
+average of about 35. The twelve proofs took 25 minutes of CPU time together.
 
 .. list-table::
    :header-rows: 1
@@ -570,7 +569,7 @@ together.
        is lost or duplicated.
      - abc pdr
      - unbounded
-     - 10 s (38 s)
+     - 9 s (22 s)
    * - ``ingest_layer``
      - The elastic FIFO of ``lul_ingest_layer`` at depth 4: the entry
        register holds each presented hit whole for the next cycle, a hit is
@@ -582,7 +581,7 @@ together.
        on ``hit_o``.
      - smtbmc bitwuzla
      - k = 3
-     - 10 s (56 s)
+     - 11 s (28 s)
    * - ``candidate_queue``
      - ``lul_candidate_queue`` at 8 entries: the busy entries are exactly the
        candidate being filled, the waiting ones and the ones popped and not yet
@@ -596,7 +595,7 @@ together.
        because the induction closes far sooner with it).
      - smtbmc bitwuzla
      - k = 3
-     - 100 s (521 s)
+     - 101 s (432 s)
    * - ``fault_manager``, ``fault_manager_endcap``
      - ``lul_fault_manager`` in each build at full size: when the two first
        results (A1 and B1, or P1 and P2) differ in any bit, the verdict
@@ -612,7 +611,7 @@ together.
        freely, is tracked).
      - smtbmc yices
      - k = 2
-     - 463 s (2,260 s), 59 s (301 s)
+     - 474 s (2,103 s), 59 s (271 s)
    * - ``sequencer_port``, ``sequencer_port_endcap``
      - ``lul_sequencer`` with both slots in each build, the output port
        stalled at will: a retire on show stays, unchanged, until it is taken
@@ -625,7 +624,7 @@ together.
        and releases.
      - abc pdr
      - unbounded
-     - 101 s (523 s), 122 s (637 s)
+     - 65 s (309 s), 103 s (457 s)
    * - ``sequencer_bound``, ``sequencer_bound_endcap``
      - ``lul_sequencer`` in each build, a lone road (the pool offers a
        candidate only while both slots are free), the output port ready: a
@@ -637,7 +636,7 @@ together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 72 s (391 s), 66 s (344 s)
+     - 109 s (488 s), 271 s (1,250 s)
    * - ``sequencer_retire``, ``sequencer_retire_endcap``
      - ``lul_sequencer`` with both slots loading in each build, the output
        port stalled at will: a slot's retire is on the port whenever the
@@ -646,7 +645,7 @@ together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 128 s (630 s), 120 s (578 s)
+     - 106 s (492 s), 191 s (883 s)
 
 4.3 Retire bound of the sequencer
 ---------------------------------
