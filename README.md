@@ -156,8 +156,8 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 |---|---|---|---|---|
 | Single 32-hit road latency, hits in cycle 0 / 1 of the crossing | 388 / 387 cycles (4.85 us) | 646 / 645 cycles (8.08 us) | 416 / 672 cycles | `make tests` (test `latency`) |
 | 32-hit roads offered, and words leaving, per s | 303,030, 302,467 | 151,515, 151,001 | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
-| Scores within 2/256 of the float model, 20,000 roads (barrel before the power changes, end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
-| Decisions agreeing with the float model (barrel before the power changes, end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
+| Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
+| Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
 | Worst setup slack at 80 MHz, slow corner, layout estimate (before the second data root) | +0.031 ns | +0.006 ns | 0 ns | `make synth` |
 | Worst setup slack, netlist with wire loads by fan-out, no repair (before the second data root) | -0.045 ns | -0.391 ns | 0 ns | `make synth` |
 | Failing endpoints in that netlist view | 3 of 55,259 | 38 of 53,752 | 0 | `make synth` |
@@ -179,7 +179,7 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset (before the power changes) | passed | passed | pass | `make gls-BUILD` |
 | Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
-| `make ci` wall time, 8 cores | not completed on this tree | | 30 min | `.ci/run` |
+| `make ci` wall time, 8 cores, and its longest target (`test`) | 5,268 s, 5,226 s | | 30 min | `.ci/run` |
 
 ## Known issues
 
@@ -226,9 +226,12 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
   tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
   latch bits among the sites of the barrel build) ended at 100.00% correct in
   the barrel build and 99.80% in the end-cap build, with no silent wrong word.
-- `make ci` has not completed on this tree. A run stopped after 57 minutes had
-  finished lint, elab, formal (39 minutes) and mutants (38 minutes) and 89 of
-  the 179 top-level tests, so CI exceeds the half hour of the requirements.
+- `make ci` misses the half hour of the requirements. In a run of `.ci/run` on
+  this tree in a fresh clone with an empty HOME, all six targets passed in
+  5,268 s of wall time and 466 minutes of CPU time on 8 cores, of which the
+  `test` target took 5,226 s (19,815 s of CPU, most of it the 179 top-level
+  runs and the accuracy run of 20,000 roads) and `coverage` 4,625 s. The
+  machine carried no other work in that run.
 - CI runs the unit tests and most top-level tests on the event-driven
   simulator only; `make units` and `make tests-vl` run them under Verilator
   outside CI and were not run in full on this tree. The test `single_flop_gates`
