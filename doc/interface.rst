@@ -173,7 +173,8 @@ when the counter was at ORBIT - 1 in that cycle. An out-of-phase reset flushes
 every elastic buffer, counts each flushed hit in FLUSH and DROP_L, sets the loss
 flag when a hit was flushed, and sets the closed pointer to ORBIT - 1. Hits taken in the cycle of the
 reset are flushed with the others. The reset takes precedence over a close, normal
-or lapped, in the same cycle, which then closes nothing. Every hit that the reset
+or lapped, in the same cycle, which then closes nothing. An in-phase reset only
+restarts the counter, and a close in its cycle takes place. Every hit that the reset
 removes, a hit whose check bits fail included, is counted in FLUSH and DROP_L
 alone, so each removed hit is counted under exactly one reason. A committed change of ORBIT has the same effect
 without counting and without the loss flag. After reset the counter is 0 and the closed pointer
@@ -184,8 +185,9 @@ is ORBIT - 1.
 
 The distance d(a, b) is (b - a) modulo ORBIT, in 0 to ORBIT - 1. The aligner keeps
 the closed pointer P, the last crossing it closed. Crossing N = P + 1 closes in the
-first cycle in which d(N, counter) is at least WINDOW and the road builder can take
-an event. So with WINDOW = 1 a crossing closes once the counter has moved past it.
+first cycle in which d(N, counter) is at least WINDOW, no elastic buffer still
+drains a flush, and the road builder can take an event or the event is discarded
+(section 4.3). So with WINDOW = 1 a crossing closes once the counter has moved past it.
 
 A sender should hold a layer's hit lines steady while its valid bit is low. The
 block stays correct when the lines change in those cycles, at a cost in power.
@@ -211,7 +213,7 @@ hit discarded and counted in DISCARD. At most one hit per layer leaves the buffe
 at a close, so a stale hit behind another waits for the next close. Hits are
 judged, buffered and counted while ENABLE is 0, and only their events are
 discarded. An event with fewer matched layers than
-max(MIN_HITS, 1) or that closes while ENABLE is 0 is discarded without counting.
+max(MIN_HITS, 1) or that closes while ENABLE is 0 is discarded without counting and without the loss flag.
 ENABLE is sampled at each close, so enabling and disabling act on whole crossings.
 
 Every dropped or discarded hit sets the loss flag and is counted in its layer's
@@ -288,8 +290,9 @@ queued. A candidate that finds the pool full is dropped, counted in CAND_OVERFLO
 and sets the loss flag. Older candidates are never displaced. A pool entry freed
 in the same cycle is not seen by that candidate.
 
-Two roads are processed at a time, and a road's word can overtake that of an
-earlier candidate. The order of decision words is therefore free, and words are
+The decision queue holds 4 words, the word shown at the port included. Two roads
+are processed at a time, and a road's word can overtake that of an earlier
+candidate. The order of decision words is therefore free, and words are
 identified by crossing and road. Every accepted candidate gives exactly one word.
 
 6. Parameters
@@ -330,7 +333,7 @@ while a check runs or while the shadow bank is held is refused the same way.
 
 The former active bank is now the shadow bank. Host writes to it are refused, with
 NACK and STATUS.WRITE_REFUSED, while a road still holds it (BANK.HELD) and during a
-check. A bank that passed a check can therefore never be written before or during
+check. A road holds its bank from its start until its word is queued. A bank that passed a check can therefore never be written before or during
 its use.
 
 After reset both banks are zero, bank 0 is active and no bank is valid. ENABLE can
@@ -454,12 +457,14 @@ START and repeated START hold (SDA to SCL)  32 cycles   0.4 us
 STOP and repeated START set-up              32 cycles   0.4 us
 Data set-up before SCL rises                16 cycles   0.2 us
 Data hold after SCL falls                   0 cycles    0 us
+Bus free between STOP and START             32 cycles   0.4 us
 ==========================================  ==========  ==========
 
 Glitches shorter than four cycles on either line are ignored.
 
 A write is START, address with W, pointer high byte, pointer low byte, and data
-bytes. Each data byte is written at the pointer, which then increments. A read is
+bytes. Each data byte is written at the pointer, which then increments. A written byte takes effect after the target sees SCL fall at
+the end of its eighth bit and before it drives the ACK. A read is
 START, address with W, the two pointer bytes, repeated START, address with R, and
 data bytes read from the pointer with increment, until the controller answers
 NACK and sends STOP. A read without a pointer phase starts at the current pointer.
@@ -481,7 +486,7 @@ bus until the next START. The pointer is 0x0000 after reset.
 
 Registers are bytes at 16-bit addresses. A write to a read-only or unmapped
 address is refused, and so is a write of a value outside the range given in the
-table. Reads of unmapped addresses return zero. Bits outside the fields of a
+table, the range checked on the whole byte. Reads of unmapped addresses return zero. Bits outside the fields of a
 register are ignored on write and read as zero. The map is given in the
 following table, with reset values in brackets.
 
@@ -492,7 +497,7 @@ Address             Name              Access  Contents
 0x0001              VERSION           RO      0x01
 0x0002              BUILD             RO      datapath copies
 0x0003              unmapped          --
-0x0004              CONTROL           RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0), refused whole if it sets ENABLE while BANK.VALID is 0
+0x0004              CONTROL           RW      [0] ENABLE [0], [1] RELOAD (write 1, reads 0), [2] CLEAR (write 1, reads 0), refused whole if it sets ENABLE while BANK.VALID is 0, and then starts no reload or clear and sets no STATUS bit
 0x0005              STATUS            W1C     sticky bits, see below [0]
 0x0006              BANK              RO      [0] ACTIVE, [1] VALID, [2] CHECK, [3] HELD
 0x0007              ALARM_MASK        RW      a 1 masks the STATUS bit of the same position [0x00]
@@ -556,7 +561,8 @@ writes to it are refused as section 6.2 gives.
 
 Counters have 16 bits, with the low byte at the even address. They saturate at
 0xFFFF. Reading the low byte latches the high byte, which the next read of the odd
-address returns. A read of an odd address of another counter, or without a latched
+address returns. The latch holds one byte for one read, and a low-byte read of any
+counter replaces it. A read of an odd address of another counter, or without a latched
 high byte, returns the current high byte. CONTROL.CLEAR zeroes every counter, and
 a clear in the same cycle as an increment leaves zero. DROP_L counts every hit of
 layer l that LATE, ORDER, OVERFLOW, DISCARD, FLUSH or FIFO_ECC counts, so their sum
@@ -588,13 +594,13 @@ a mask of zero is used, so an upset of the mask cannot hide the error it raises.
 9. Reset
 ========
 
-While ``rst_ni`` is low, and for two clock cycles after it rises, the block is in
-reset. During reset hits are ignored, ``decision_valid_o``, ``sda_oe_o`` and
+While ``rst_ni`` is low, and until the second rising edge of ``clk_i`` after it
+rises, the block is in reset. During reset hits are ignored, ``decision_valid_o``, ``sda_oe_o`` and
 ``alarm_o`` are low, and no I2C byte is acknowledged. A transfer cut by reset
 leaves no partial write. After reset every register holds its reset value, the
 block is disabled and both parameter banks are zero and not valid. A hit or an I2C
-START presented in the first cycle after the internal reset ends is taken
-normally.
+START presented at the third rising edge of ``clk_i`` after ``rst_ni`` rises is
+taken normally.
 
 10. Latency and throughput
 ==========================
@@ -610,6 +616,9 @@ Figure                                  Barrel          End-cap
 Single 32-hit road latency              416 cycles      672 cycles
 Back-to-back 32-hit roads, no overflow  300,000 per s   150,000 per s
 ======================================  ==============  ==============
+
+The road builder takes at most one event every 8 cycles and writes out one
+candidate every 8 cycles, so events that come faster wait to close (section 4.2).
 
 11. Requests that meet
 ======================

@@ -1007,37 +1007,23 @@ A large part of a top-level test is the bring-up before the first road. In
 5.4 Times
 ---------
 
-A full run of ``make ci`` with coverage has not been made on this tree, because
-the machine was shared with other work and each session keeps to two
-simulation jobs. The wall time of CI is therefore an estimate, built from the
-CPU time of each part measured on this tree or the one before it, at load
-averages of 45 to 50 on the 8 cores. The CPU time of a run grows with the load,
-so the figures are upper figures. They are given in the following table.
+``.ci/run`` was run in a fresh clone with an empty HOME on a machine with 8
+cores and no other work. All six targets passed. The wall and CPU time of each
+target, as ``make ci`` prints them, are given in the following table.
 
-=============================  ==============  =====================================================
-Part                           CPU time        Measured as
-=============================  ==============  =====================================================
-``lint``, ``elab``             31 s, 5 s       two runs on an earlier tree
-top-level tests, event-driven  about 14,600 s  179 runs at the mean of 34 runs of ``make tests``
-                                               (81.5 s), the longest ``single_road`` at 222 s
-coverage models, both builds   885 s           ``coverage-model-BUILD``, 15 min wall with 2 jobs
-coverage tests                 3,862 s         37 runs of the list, 104 s a run (section 3.2)
-``formal``                     1,501 s         all 12 proofs passed, the longest
-                                               (``fault_manager``) 420 s of CPU time
-``mutants``                    1,308 s         30 mutants, all killed, 39 min wall with 2 jobs
-unit tests, model check,       not measured
-accuracy run
-=============================  ==============  =====================================================
+=============  ===========  ===========  ==============================================
+Target         Wall time    CPU time     Most of the time
+=============  ===========  ===========  ==============================================
+``test``       5,226 s      19,815 s     179 top-level runs and the accuracy run
+``coverage``   4,625 s      not kept     the coverage models and the runs of the list
+``formal``     2,129 s      not kept     12 proofs
+``mutants``    2,187 s      not kept     30 mutant runs
+whole run      5,268 s      466 min      the targets run side by side
+=============  ===========  ===========  ==============================================
 
-The measured parts add up to about 22,200 CPU seconds, or 46 minutes of all 8
-cores. On an idle machine a run takes some 55 to 75% of these CPU times
-(section 5.3), which gives 25 to 35 minutes for the measured parts alone, with
-the unit tests, the model check and the Verilator build and run of the
-accuracy target still to be added. ``make ci`` is therefore not expected to
-finish in half an hour on 8 cores, and the estimate is 30 to 40 minutes. The
-event-driven top-level tests are two thirds of the CPU time, so they run eight
-at once and fill the machine after the other targets have ended. No target is
-dropped to meet the half hour.
+The run misses the half hour of the requirements. The event-driven top-level
+tests are most of the CPU time, so they run eight at once and fill the machine
+after the other targets have ended. No target is dropped to meet the half hour.
 
 The full campaign of ``make upsets`` (5,000 upsets per build) stays outside CI.
 It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.

@@ -226,12 +226,8 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
   tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
   latch bits among the sites of the barrel build) ended at 100.00% correct in
   the barrel build and 99.80% in the end-cap build, with no silent wrong word.
-- `make ci` misses the half hour of the requirements. In a run of `.ci/run` on
-  this tree in a fresh clone with an empty HOME, all six targets passed in
-  5,268 s of wall time and 466 minutes of CPU time on 8 cores, of which the
-  `test` target took 5,226 s (19,815 s of CPU, most of it the 179 top-level
-  runs and the accuracy run of 20,000 roads) and `coverage` 4,625 s. The
-  machine carried no other work in that run.
+- `make ci` misses the half hour of the requirements (wall time in the table
+  above). The time of each target is in the test plan (section 5.4).
 - CI runs the unit tests and most top-level tests on the event-driven
   simulator only; `make units` and `make tests-vl` run them under Verilator
   outside CI and were not run in full on this tree. The test `single_flop_gates`
