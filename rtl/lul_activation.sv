@@ -19,7 +19,6 @@ module lul_activation
     input  issue_t                 sums_next_i,
     input  sums_t                  sums_i,
     input  lul_c_vec_t [Slots-1:0] c_committed_i,
-    input  logic       [      7:0] threshold_i,
     output result_t                result_o
 );
 
@@ -174,7 +173,6 @@ module lul_activation
   sigmoid_t                   score_acc;
   logic      [  ScoreWidth:0] score_round;
   logic      [ScoreWidth-1:0] score_d;
-  logic                       decision_d;
 
   // The MAC array leaves f, g and o at zero on a head, so the head leaves h and c at zero.
   always_comb begin
@@ -255,7 +253,6 @@ module lul_activation
     score_d = '0;
     if (sums_i.tag.head)
       score_d = (score_round > ScoreMax) ? ScoreMax[ScoreWidth-1:0] : score_round[ScoreWidth-1:0];
-    decision_d = sums_i.tag.head && (score_d >= threshold_i);
   end
 
   // ==========================================================================
@@ -268,7 +265,6 @@ module lul_activation
   cell_t                                    cell_q;
   cell_t                                    cell_clipped_q;
   logic                    [ScoreWidth-1:0] score_q;
-  logic                                     decision_q;
 
   // The result valid opens the fault manager's buffer gates, so it is voted like the MAC valids.
   lul_tmr_reg #(
@@ -302,7 +298,6 @@ module lul_activation
       cell_q               <= cell_d;
       cell_clipped_q       <= cell_clipped_d;
       score_q              <= score_d;
-      decision_q           <= decision_d;
     end
   end
 
@@ -361,7 +356,6 @@ module lul_activation
     result_o.h           = hidden;
     result_o.c           = cell_q;
     result_o.score       = score_q;
-    result_o.decision    = decision_q;
   end
 
   // ==========================================================================
@@ -380,10 +374,6 @@ module lul_activation
   state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sums_next_i.valid |-> !$isunknown(c_committed_i[sums_next_i.tag.slot]));
-
-  threshold_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sums_i.valid |-> !$isunknown(threshold_i));
 
   // The digits register loads on every edge that sees an announcement, so its tag is tracked in
   // flops of the same clock, cleared by the reset because the gated clock stops in reset. An upset
@@ -427,7 +417,7 @@ module lul_activation
 
   score_only_on_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_o.valid && !result_o.tag.head |-> result_o.score == '0 && !result_o.decision);
+    result_o.valid && !result_o.tag.head |-> result_o.score == '0);
 
   result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_o.valid |-> !$isunknown(result_o));

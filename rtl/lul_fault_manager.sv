@@ -17,6 +17,7 @@ module lul_fault_manager
     input  logic                                     road_start_valid_i,
     input  logic                                     road_start_slot_i,
     input  logic         [     Slots-1:0]            verdict_due_i,
+    input  logic         [      7:0]                 threshold_i,
     output lul_h_vec_t   [     Slots-1:0]            h_committed_o,
     output lul_c_vec_t   [     Slots-1:0]            c_committed_o,
     output lul_h_vec_t   [Cfg.copies-1:0][Slots-1:0] h_latest_o,
@@ -47,10 +48,7 @@ module lul_fault_manager
 
   typedef cell_t [Units-1:0] step_t;
 
-  typedef struct packed {
-    logic [ScoreWidth-1:0] score;
-    logic                  decision;
-  } head_t;
+  typedef logic [ScoreWidth-1:0] head_t;
 
   // a step or a zero-extended head, as seen by the compare and the vote
   localparam int unsigned ValueWidth = $bits(step_t);
@@ -178,9 +176,7 @@ module lul_fault_manager
 
       always_ff @(posedge buffer_clk) begin
         for (int c = 0; c < Copies; c++) begin
-          if (write_head[c]) begin
-            head_q[s][b] <= '{score: result_i[c].score, decision: result_i[c].decision};
-          end
+          if (write_head[c]) head_q[s][b] <= result_i[c].score;
         end
       end
     end
@@ -460,9 +456,12 @@ module lul_fault_manager
     verdict_o.mismatch    = mismatch;
     verdict_o.corrected   = commit_q.third && good;
     verdict_o.param_error = param_error;
+    // The decision is taken from the voted score and the THRESHOLD of the verdict cycle. A
+    // decision per pass would let a THRESHOLD write between the passes of a head look like an
+    // upset.
     if (commit_q.head && good) begin
-      verdict_o.score    = vote_head.score;
-      verdict_o.decision = vote_head.decision;
+      verdict_o.score    = vote_head;
+      verdict_o.decision = vote_head >= threshold_i;
     end
   end
 

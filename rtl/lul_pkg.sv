@@ -299,8 +299,7 @@ package lul_pkg;
     logic                  param_error;
     logic [ActWidth-1:0]   h;
     logic [CellWidth-1:0]  c;
-    logic [ScoreWidth-1:0] score;     // head cycle only
-    logic                  decision;  // head cycle only
+    logic [ScoreWidth-1:0] score;  // head cycle only
   } lul_result_t;
 
   // fault-manager verdict at a commit

@@ -383,7 +383,6 @@ module lul_top
       .sums_next_i  (sums_next[copy]),
       .sums_i       (sums[copy]),
       .c_committed_i(c_committed),
-      .threshold_i  (config_q.threshold),
       .result_o     (results[copy])
     );
   end
@@ -410,6 +409,7 @@ module lul_top
     .road_start_valid_i(road_start_valid),
     .road_start_slot_i (road_start_slot),
     .verdict_due_i     (verdict_due),
+    .threshold_i       (config_q.threshold),
     .h_committed_o     (h_committed),
     .c_committed_o     (c_committed),
     .h_latest_o        (h_latest),

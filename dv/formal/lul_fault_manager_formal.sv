@@ -16,6 +16,7 @@ module lul_fault_manager_formal
     input logic                        road_start_valid_i,
     input logic                        road_start_slot_i,
     input logic        [Slots-1:0]     verdict_due_i,
+    input logic        [7:0]           threshold_i,
     input logic                        track_slot_i,
     input logic        [1:0]           track_buffer_i,
     input logic        [UnitWidth-1:0] track_unit_i
@@ -24,7 +25,6 @@ module lul_fault_manager_formal
   localparam int unsigned Buffers = 2 + Cfg.copies;
   localparam int unsigned CellBits = ActWidth + CellWidth;
   localparam int unsigned ValueWidth = Units * CellBits;
-  localparam int unsigned HeadWidth = ScoreWidth + 1;
 
   typedef logic [ValueWidth-1:0] value_t;
 
@@ -48,6 +48,7 @@ module lul_fault_manager_formal
       .road_start_valid_i(road_start_valid_i),
       .road_start_slot_i (road_start_slot_i),
       .verdict_due_i     (verdict_due_i),
+      .threshold_i       (threshold_i),
       .h_committed_o     (h_committed),
       .c_committed_o     (c_committed),
       .h_latest_o        (h_latest),
@@ -220,8 +221,9 @@ module lul_fault_manager_formal
       p_double_flagged : assert (!u_dut.commit_q.third || any_backed ||
                                  (verdict.mismatch && !verdict.corrected));
       p_head_backed : assert (!head || verdict.mismatch || verdict.param_error ||
-                              is_backed(value_t'({verdict.score, verdict.decision}), value,
-                                        backed));
+                              is_backed(value_t'(verdict.score), value, backed));
+      p_head_decision : assert (verdict.decision == (head && !verdict.mismatch &&
+                                !verdict.param_error && verdict.score >= threshold_i));
     end
   end
 

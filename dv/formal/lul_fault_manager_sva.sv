@@ -14,6 +14,7 @@ module lul_fault_manager_sva
     input logic                                rst_ni,
     input logic                                road_start_valid_i,
     input logic                                road_start_slot_i,
+    input logic           [           7:0]     threshold_i,
     input lul_h_vec_t     [Slots-1:0]          h_committed_o,
     input lul_c_vec_t     [Slots-1:0]          c_committed_o,
     input verdict_t                            verdict_o,
@@ -62,7 +63,7 @@ module lul_fault_manager_sva
         backed[b] = first_agree && b < 2;
       end
       any_backed |= backed[b];
-      head_backed |= backed[b] && value[b] == value_t'({verdict_o.score, verdict_o.decision});
+      head_backed |= backed[b] && value[b] == value_t'(verdict_o.score);
     end
     for (int s = 0; s < Slots; s++) begin
       for (int u = 0; u < Units; u++) begin
@@ -100,6 +101,13 @@ module lul_fault_manager_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       current && commit_head && !verdict_o.mismatch && !verdict_o.param_error |-> head_backed)
   else $error("lul_fault_manager_sva: head verdict without two agreeing results in %m");
+
+  p_head_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      current |-> verdict_o.decision == (commit_head && !verdict_o.mismatch
+                                         && !verdict_o.param_error
+                                         && verdict_o.score >= threshold_i))
+  else $error("lul_fault_manager_sva: decision not taken from the voted score in %m");
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     p_start :

@@ -104,7 +104,7 @@ package lul_tb_pkg;
     FtCell,          // copy: datapath, activation cell register
     FtOutputGate,    // copy: datapath, activation output gate register
     FtResult,        // copy: slot, index: result buffer, one step of 8 units
-    FtHeadResult,    // copy: slot, index: result buffer, score and decision
+    FtHeadResult,    // copy: slot, index: result buffer, head score
     FtCommittedH,    // copy: TMR copy, index: slot
     FtCommittedC,    // copy: TMR copy, index: slot
     FtSlotRoad,      // copy: TMR copy, index: slot, header of the road

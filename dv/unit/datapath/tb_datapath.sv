@@ -18,7 +18,7 @@ module tb_datapath;
   localparam int Rotations = 3;
   localparam int Drain = 16;
   localparam int MaxReports = 20;
-  localparam int HiddenBits = ActWidth + CellWidth + ScoreWidth + 1;
+  localparam int HiddenBits = ActWidth + CellWidth + ScoreWidth;
 
   // one cycle of stimulus
   typedef struct packed {
@@ -30,7 +30,7 @@ module tb_datapath;
     logic                   drive_inputs;  // x and the selected h vector
     lul_x_vec_t             x;
     lul_h_vec_t             h;
-    logic                   hold_state;    // c and threshold held for a rotation group
+    logic                   hold_state;    // c held for a rotation group
     int                     group;
     int                     index;
     int                     upset_lane;    // lane register flipped in this issue's multiply cycle
@@ -85,7 +85,6 @@ module tb_datapath;
   lul_h_vec_t     [     Slots-1:0] h_committed;
   lul_h_vec_t     [     Slots-1:0] h_latest;
   lul_c_vec_t     [     Slots-1:0] c_committed;
-  logic           [ScoreWidth-1:0] threshold;
   lul_fetch_req_t                  fetch_req;
   lul_fetch_rsp_t                  fetch_rsp;
   lul_issue_t                      sums_next;
@@ -114,7 +113,6 @@ module tb_datapath;
       .sums_next_i  (sums_next),
       .sums_i       (sums),
       .c_committed_i(c_committed),
-      .threshold_i  (threshold),
       .result_o     (result)
   );
 
@@ -206,7 +204,6 @@ module tb_datapath;
   int unsigned cover_score_tie_even = 0;
   int unsigned cover_score_tie_odd = 0;
   int unsigned cover_score_clamp = 0;
-  int unsigned cover_decision_equal = 0;
   int unsigned cover_param_error = 0;
   int unsigned cover_head = 0;
   int unsigned cover_rotation[Rotations];
@@ -260,14 +257,12 @@ module tb_datapath;
     return clip(z, -16384, 16384);
   endfunction
 
-  function automatic longint head_score(input longint z, input bit count);
+  function automatic longint head_score(input longint z);
     int     tie;
     longint rounded = round_even(clip(z + 32768, 0, 65536), 8, tie);
-    if (count) begin
-      if (tie == 1) cover_score_tie_even++;
-      if (tie == 2) cover_score_tie_odd++;
-      if (rounded == 256) cover_score_clamp++;
-    end
+    if (tie == 1) cover_score_tie_even++;
+    if (tie == 2) cover_score_tie_odd++;
+    if (rounded == 256) cover_score_clamp++;
     return (rounded > 255) ? 255 : rounded;
   endfunction
 
@@ -322,8 +317,7 @@ module tb_datapath;
   endfunction
 
   function automatic result_expect_t expect_result(input sums_expect_t sums_in,
-                                                   input longint c_previous,
-                                                   input logic [ScoreWidth-1:0] threshold_in);
+                                                   input longint c_previous);
     result_expect_t                           expected;
     logic           [Gates-1:0][SumWidth-1:0] gate_sum;
     longint                                   z        [Gates];
@@ -343,10 +337,8 @@ module tb_datapath;
 
     if (sums_in.sums.tag.head) begin
       cover_head++;
-      score = head_score(z[0], 1'b1);
-      if (score == longint'(threshold_in)) cover_decision_equal++;
-      expected.result.score    = ScoreWidth'(score);
-      expected.result.decision = (score >= longint'(threshold_in));
+      score = head_score(z[0]);
+      expected.result.score = ScoreWidth'(score);
     end else begin
       i = hard_sigmoid(z[0]);
       f = hard_sigmoid(z[1]);
@@ -749,7 +741,7 @@ module tb_datapath;
 
   // the part of a result that rotation must not change
   function automatic logic [HiddenBits-1:0] result_value(input lul_result_t value);
-    return {value.h, value.c, value.score, value.decision};
+    return {value.h, value.c, value.score};
   endfunction
 
   function automatic void observe();
@@ -865,7 +857,7 @@ module tb_datapath;
       // The unit's c is read in the cycle that announces the sums.
       c_slot          = c_announced[expected_sums.sums.tag.slot];
       c_previous      = longint'($signed(c_slot[expected_sums.sums.tag.unit]));
-      expected_result = expect_result(expected_sums, c_previous, threshold);
+      expected_result = expect_result(expected_sums, c_previous);
       result_queue.push_back(expected_result);
     end else begin
       check(sums.valid === 1'b0, $sformatf("cycle %0d: unexpected sums", cycle));
@@ -905,14 +897,9 @@ module tb_datapath;
     plan_t                                     entry;
     lul_h_vec_t                                h_next         [    2] [Slots];
     lul_x_vec_t                                x_next;
-    int                                        delta;
     int                                        choice;
-    lul_sums_t                                 upcoming;
-    logic       [     Gates-1:0][SumWidth-1:0] upcoming_sum;
-    longint                                    score;
     int                                        row;
     bit                                        source;
-    logic       [ScoreWidth-1:0]               threshold_next;
     lul_c_vec_t                                c_next         [Slots];
 
     if (running && plan_queue.size() == 0) begin
@@ -952,7 +939,7 @@ module tb_datapath;
       h_latest[s]    <= h_next[1][s];
     end
 
-    // committed cell state and threshold, held across a rotation group
+    // committed cell state, held across a rotation group
     if (entry.hold_state) hold_cycles = 5;
     if (hold_cycles > 0) begin
       hold_cycles--;
@@ -972,20 +959,6 @@ module tb_datapath;
         end
         c_committed[s] <= c_next[s];
       end
-
-      // a threshold on and next to the score of a head due in the next cycle
-      threshold_next = ScoreWidth'($urandom());
-      if (sums_queue.size() != 0 && sums_queue[0].due == cycle + 1) begin
-        upcoming     = sums_queue[0].sums;
-        upcoming_sum = sums_queue[0].z;
-        choice       = $urandom_range(0, 1);
-        if (upcoming.tag.head && choice == 0) begin
-          delta          = $urandom_range(0, 2) - 1;
-          score          = head_score(longint'($signed(upcoming_sum[0])), 1'b0);
-          threshold_next = ScoreWidth'(score + delta);
-        end
-      end
-      threshold <= threshold_next;
     end
 
     current <= entry;
@@ -1014,7 +987,6 @@ module tb_datapath;
     h_committed     = '0;
     h_latest        = '0;
     c_committed     = '0;
-    threshold       = '0;
     issue_history   = '0;
     idle_run        = 0;
     announced       = '0;
@@ -1058,7 +1030,6 @@ module tb_datapath;
     check(cover_hidden_clip_high > 0 && cover_hidden_low > 0, "hidden clip not reached");
     check(cover_score_tie_even > 0 && cover_score_tie_odd > 0, "score rounding ties not reached");
     check(cover_score_clamp > 0, "score clamp not reached");
-    check(cover_decision_equal > 0, "score equal to threshold not reached");
     check(cover_param_error > 0 && cover_head > 0, "param_error or head not reached");
     check(cover_rotation[0] > 0 && cover_rotation[1] > 0 && cover_rotation[2] > 0,
           "a rotation not reached");
@@ -1075,9 +1046,9 @@ module tb_datapath;
              cover_cell_tie_even, cover_cell_tie_odd, cover_cell_saturate_high,
              cover_cell_saturate_low, cover_hidden_tie_even, cover_hidden_tie_odd,
              cover_hidden_clip_high, cover_hidden_low);
-    $display("coverage: score ties %0d/%0d clamp %0d equal %0d heads %0d param errors %0d",
-             cover_score_tie_even, cover_score_tie_odd, cover_score_clamp, cover_decision_equal,
-             cover_head, cover_param_error);
+    $display("coverage: score ties %0d/%0d clamp %0d heads %0d param errors %0d",
+             cover_score_tie_even, cover_score_tie_odd, cover_score_clamp, cover_head,
+             cover_param_error);
     $display("coverage: rotations %0d/%0d/%0d compared %0d gate closed %0d issues after close %0d",
              cover_rotation[0], cover_rotation[1], cover_rotation[2], cover_rotation_compare,
              cover_gate_closed, cover_issue_after_close);

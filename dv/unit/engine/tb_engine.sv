@@ -16,7 +16,6 @@ module tb_engine;
   localparam int unsigned StuckRoads = 16;
   localparam int unsigned Timeout = 400000;
   localparam int unsigned MaxErrors = 50;
-  localparam logic [7:0] Threshold = 8'd100;
 
   // A voted step of a lone road starts its successor this many cycles later than a clean one.
   localparam int RerunCycles = 15;
@@ -53,7 +52,7 @@ module tb_engine;
   localparam int FaultInputs = 4;
 
   typedef logic [ActWidth+CellWidth-1:0] cell_mask_t;
-  typedef logic [ScoreWidth:0] head_mask_t;
+  typedef logic [ScoreWidth-1:0] head_mask_t;
 
   // ==========================================================================
   // Clock, reset and cycle count
@@ -89,13 +88,11 @@ module tb_engine;
     return {acc[9:0] ^ acc[19:10], acc[11:0] ^ {c[5:0], c[11:6]}};
   endfunction
 
-  function automatic logic [ScoreWidth:0] head_score(lul_h_vec_t h);
-    logic [          31:0] acc;
-    logic [ScoreWidth-1:0] score;
+  function automatic logic [ScoreWidth-1:0] head_score(lul_h_vec_t h);
+    logic [31:0] acc;
     acc = 32'd5;
     for (int j = 0; j < Units; j++) acc += 32'(h[j]) * (j + 3);
-    score = acc[7:0] ^ acc[15:8];
-    return {score, score >= Threshold};
+    return acc[7:0] ^ acc[15:8];
   endfunction
 
   function automatic lul_x_vec_t step_x(lul_record_t record, int layer);
@@ -144,6 +141,7 @@ module tb_engine;
     logic                                     road_start_slot;
     lul_verdict_t                             verdict;
     logic             [ Slots-1:0]            verdict_due;
+    logic             [           7:0]        threshold;
     lul_retire_t                              retire;
     logic                                     retire_ready;
     logic             [ Slots-1:0]            slot_busy;
@@ -195,6 +193,7 @@ module tb_engine;
         .road_start_valid_i(road_start_valid),
         .road_start_slot_i (road_start_slot),
         .verdict_due_i     (verdict_due),
+        .threshold_i       (threshold),
         .h_committed_o     (h_committed),
         .c_committed_o     (c_committed),
         .h_latest_o        (h_latest),
@@ -225,7 +224,9 @@ module tb_engine;
     int                              expect_end               [  MaxCands];
     int                              expect_pulses            [  MaxCands] [          4];
     int                              seen_pulses              [  MaxCands] [          4];
-    logic             [ScoreWidth:0] ref_head                 [  MaxCands];
+    logic             [ScoreWidth-1:0] ref_head               [  MaxCands];
+    logic             [           7:0] issue_threshold        [  MaxCands];
+    logic             [           7:0] verdict_threshold      [  MaxCands];
     logic                            popped_bank              [  MaxCands];
     int                              released                 [  MaxCands];
     int                              pop_cycle                [  MaxCands];
@@ -240,6 +241,7 @@ module tb_engine;
     int                              ready_percent = 100;
     int                              bank_percent = 0;
     int                              arrival_gap = 8;
+    int                              threshold_moves = 0;
 
     // candidate pool
     int                              entry_id                 [QueueDepth];
@@ -320,7 +322,7 @@ module tb_engine;
       head_mask_t hflip    [3];
 
       pick_bits(ActWidth + CellWidth, cell_bits);
-      pick_bits(ScoreWidth + 1, head_bits);
+      pick_bits(ScoreWidth, head_bits);
       for (int i = 0; i < 3; i++) begin
         flip[i]  = cell_mask_t'(1) << cell_bits[i];
         hflip[i] = head_mask_t'(1) << head_bits[i];
@@ -493,6 +495,7 @@ module tb_engine;
       record_data  = '0;
       bank_active  = 1'b0;
       retire_ready = 1'b1;
+      threshold    = 8'h80;
     end
 
     always @(posedge clk) begin
@@ -515,9 +518,13 @@ module tb_engine;
             expect_retire.road      = cand_header[id].road;
             expect_retire.crossing  = cand_header[id].crossing;
             case (expect_end[id])
-              EndClean: {expect_retire.score, expect_retire.decision} = ref_head[id];
+              EndClean: begin
+                expect_retire.score    = ref_head[id];
+                expect_retire.decision = ref_head[id] >= verdict_threshold[id];
+              end
               EndCorrected: begin
-                {expect_retire.score, expect_retire.decision} = ref_head[id];
+                expect_retire.score     = ref_head[id];
+                expect_retire.decision  = ref_head[id] >= verdict_threshold[id];
                 expect_retire.corrected = 1'b1;
               end
               EndDouble, EndLost: expect_retire.uncorrectable = 1'b1;
@@ -644,6 +651,18 @@ module tb_engine;
       end
     end
 
+    // THRESHOLD is written at random, and a decision follows the value of its head verdict cycle.
+    always @(posedge clk) begin
+      if ($urandom_range(7) == 0) threshold <= 8'($urandom);
+      if (rst_n && issue.valid && issue.tag.head && issue.tag.pass == 0) begin
+        issue_threshold[slot_road[issue.tag.slot]] = threshold;
+      end
+      if (rst_n && verdict.valid && verdict.head) begin
+        verdict_threshold[slot_road[verdict.slot]] = threshold;
+        if (threshold != issue_threshold[slot_road[verdict.slot]]) threshold_moves++;
+      end
+    end
+
     // ------------------------------------------------------------------------
     // Datapath copies with the latencies of the timing table
     // ------------------------------------------------------------------------
@@ -759,7 +778,7 @@ module tb_engine;
             out.tag         = sum_q.tag;
             out.param_error = sum_q.param_error;
             if (sum_q.tag.head) begin
-              {out.score, out.decision} = head_score(sum_q.h) ^ sum_q.flip[ScoreWidth:0];
+              out.score = head_score(sum_q.h) ^ sum_q.flip[ScoreWidth-1:0];
             end else begin
               if (sum_q.tag.gen == slot_gen[sum_q.tag.slot]
                   && sum_q.c != c_committed[sum_q.tag.slot][sum_q.tag.unit]) begin
@@ -1051,6 +1070,7 @@ module tb_engine;
       end
       check(input_errors == planted_input_errors, $sformatf(
             "%0d input errors for %0d planted", input_errors, planted_input_errors));
+      check(threshold_moves > 0, "THRESHOLD never written between a head issue and its verdict");
       $display(
           "%s: %0d roads, %0d clean, %0d corrected, %0d double faults, %0d lost, %0d param, %0d input",
           name, submitted, ends[EndClean], ends[EndCorrected], ends[EndDouble], ends[EndLost],
@@ -1058,6 +1078,7 @@ module tb_engine;
       $display("%s: pulses mismatch %0d, first outvoted %0d, second outvoted %0d, double %0d",
                name, pulse_total[0], pulse_total[1], pulse_total[2], pulse_total[3]);
       $display("%s: %0d closing results repeated in an idle cycle", name, extras_sent[build]);
+      $display("%s: %0d head verdicts after a THRESHOLD write", name, threshold_moves);
       $display("%s: %0d checks passed, %0d failed", name, passed[build], errors[build]);
       finished[build] = 1'b1;
     end
