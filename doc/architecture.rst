@@ -30,7 +30,7 @@ Module                     Receives                        Sends
 ``lul_param_store``        row fetches, host bytes         decoded weight rows per copy, bank state
 ``lul_mac_array``          issue bundles, rows, h, x       four gate sums per cycle (one per copy)
 ``lul_activation``         gate sums, committed c          h and c of one unit, or a head score
-``lul_fault_manager``      results of both passes          verdicts, committed h and c
+``lul_fault_manager``      results, THRESHOLD              verdicts, committed h and c
 ``lul_output``             retired roads                   decision words
 ``lul_regfile``            register bytes                  configuration, commands, counters
 ``lul_i2c_target``         I2C bus                         register bytes
@@ -557,6 +557,13 @@ the third-pass results. The vote takes the bitwise majority of the two first
 results and R. Where R_A and R_B differ, R is the one that repeats a first result,
 so a permanently faulty lane in one barrel copy is outvoted on every road. A lone
 road spends 15 more cycles on a voted step.
+
+The head result of a pass is its score alone, compared and voted like a step.
+The decision bit is formed behind the vote, in the verdict of the head, by one
+8-bit compare of the voted score with the voted THRESHOLD from the register file.
+A decision per pass would let a THRESHOLD write that lands between two passes of
+a head look like an upset. A head verdict with a double fault or a parameter
+error gives score and decision zero.
 
 Each result buffer of a slot has its own clock gate (``u_clock_gate_buffer``),
 opened by a result for that slot and buffer. Behind it each unit entry has a

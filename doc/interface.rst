@@ -109,7 +109,10 @@ Bits       Name              Meaning
 [40]       parity            makes the XOR of all 41 bits zero
 =========  ================  ========================================================
 
-The THRESHOLD used is the value committed when the road's head was computed.
+The THRESHOLD used is the value committed in the cycle in which the head's
+verdict is taken, one cycle after the last head result of the road (of the third
+pass when the head is voted). The decision is formed once, from the voted score,
+and every pass of the head is therefore judged against the same value.
 
 3.3 Number formats
 ------------------
@@ -405,7 +408,8 @@ R) or (P1, P2, R) is committed when R equals one of the other two inputs, the ro
 continues and its word has corrected set. The outvoted input is counted in
 CORRECTED_FIRST or CORRECTED_SECOND. Otherwise the step is a double fault. It is
 never voted and is counted in DOUBLE_FAULT, and the road is aborted with
-uncorrectable set and score and decision zero. The head follows the same rules.
+uncorrectable set and score and decision zero. The head follows the same rules,
+with the score as its result.
 
 The results of a step, a head or a third pass are compared only in the cycle in
 which the schedule of the road expects them. A result that a datapath copy

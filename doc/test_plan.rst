@@ -605,7 +605,8 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        its road start (to zero) or at a step commit of that slot, and then
        only to a value held by two agreeing results: both first results, or a
        first and a third. Agreeing first results without a parameter error
-       are committed. A head verdict carries a score backed in the same way.
+       are committed. A head verdict carries a score backed in the same way,
+       and its decision is set when that score is at least THRESHOLD.
        A result of the slot's current generation is stored, with its written
        bit, in the buffer of its copy and pass (one buffer entry, chosen
        freely, is tracked).
@@ -727,9 +728,10 @@ the proofs still hold for the RTL.
        rewrites the one use in the decoder into the equivalent mask test on
        a copy in the proof folder.
    * - Fault manager inputs
-     - Results, slot generations, road starts and due verdicts are free. The properties
-       concern the buffers of the commit slot and the committed state, and
-       do not depend on the datapath order.
+     - Results, slot generations, road starts, due verdicts and THRESHOLD
+       are free. The properties concern the buffers of the commit slot, the
+       committed state and the head verdict, and do not depend on the
+       datapath order.
    * - Datapath and fault manager of the sequencer
      - A verdict comes 5 cycles after the last issue cycle of a closing pass
        (pass 0 in the barrel build, pass 1 in the end-cap build, or a third
