@@ -231,10 +231,13 @@ reason in ``dv/mutants/equivalent.txt``, and the run proves it again with
 It changes ``>`` to ``>=`` in the clamp of the head score, and a rounded score
 of exactly 255 is clamped to 255 either way.
 
-Every row was killed or proved equivalent in one run of ``make mutants`` on
-this tree (39 minutes with two jobs on the shared machine). Every kill came
-from the event-driven simulator, on which the unit tests pass unmutated. The
-first failed check of the testbench in each run is given in the following
+Every row was killed or proved equivalent. The rows of the files and unit
+tests that changed last (M01, M04, M05, M21 to M26, M31, M36 to M39, M49 and
+M51) were run on this tree with ``dv/mutants/run.sh``, and the other rows in one
+run of ``make mutants`` (39 minutes with two jobs on the shared machine) on an
+earlier tree that differs from this one in the head decision alone. Every kill
+came from the event-driven simulator, on which the unit tests pass unmutated.
+The first failed check of the testbench in each run is given in the following
 table.
 
 =====  ==========================  ==========  ==================================================
@@ -243,7 +246,6 @@ Row    File                        Test        First failed check of the testben
 M01    ``lul_mac_array.sv``        datapath    gate sums against the model
 M04    ``lul_mac_array.sv``        datapath    gate sums against the model
 M05    ``lul_mac_array.sv``        datapath    gate sums against the model
-M08    ``lul_activation.sv``       datapath    head decision against the model
 M11    ``lul_road_builder.sv``     road        unexpected write-out word
 M12    ``lul_road_builder.sv``     road        unexpected write-out word
 M13    ``lul_secded_dec.sv``       prim        decode of a clean SECDED word
@@ -271,6 +273,7 @@ M46    ``lul_ingest_layer.sv``     ingest      corrected-flag pulses
 M48    ``lul_param_store.sv``      param       error corrected after a scrubber restart
 M49    ``lul_mac_array.sv``        datapath    clock roots of the MAC array woken
 M50    ``lul_param_store.sv``      param       scrubber read order
+M51    ``lul_activation.sv``       datapath    hidden value against the model
 =====  ==========================  ==========  ==================================================
 
 2. Cover points
