@@ -253,8 +253,6 @@ def main():
     parser.add_argument("--sim-top", default="--top")
     parser.add_argument("--sim-seed", default="--seed")
     parser.add_argument("--verilator", required=True)
-    parser.add_argument("--correct-known", action="store_true",
-                        help="a correct rate below the limit is a listed known issue, not a failure")
     parser.add_argument("--report-only", action="store_true",
                         help="judge the logs of an earlier run again")
     args = parser.parse_args()
@@ -305,7 +303,6 @@ def main():
 
         text = []
         met = True
-        known = []
         for build in builds:
             results, words, messages = {}, {}, {}
             for kind, job_build, job in jobs:
@@ -326,9 +323,7 @@ def main():
             part, correct_met, silent_met = report(build, results, words, messages,
                                                    read_sites(folders[build]), summary)
             text.append(part)
-            met &= silent_met and (correct_met or args.correct_known)
-            if not correct_met:
-                known.append(build)
+            met &= correct_met and silent_met
 
     text.append(f"wall time {time.time() - started:.0f} s with {args.jobs} jobs")
     if failures:
@@ -339,8 +334,6 @@ def main():
     if failures or not met:
         print("upset campaign FAILED")
         return 1
-    if known:
-        print(f"correct rate below the limit on {' and '.join(known)}, listed as a known issue")
     print("upset campaign passed")
     return 0
 
