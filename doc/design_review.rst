@@ -53,8 +53,8 @@ DR-11    Rounding noise with 8 fraction bits on c and h put only about   medium 
 =======  ==============================================================  ========  ===============================================================  ==============================================
 
 Registers without protection (road-builder scan accumulators, I2C target, status
-counters) stay as known weaknesses. The configuration registers are left out of
-the upset campaign and are covered by directed upsets.
+counters) stay as known weaknesses. The configuration registers are drawn in the
+upset campaign like every other register.
 
 2. Second review
 ================

@@ -205,10 +205,8 @@ def element_paths(path, dims):
     return paths
 
 
-def build_sites(found, memories, shapes, prefix, excluded_patterns):
+def build_sites(found, memories, shapes, prefix):
     sites = []
-    excluded = collections.Counter()
-    pattern_hits = collections.Counter()
     sram = 0
     flop_bits = 0
     variables = [(name, kind, width, bits) for name, (kind, width, bits) in found.items()]
@@ -224,12 +222,6 @@ def build_sites(found, memories, shapes, prefix, excluded_patterns):
         if path.startswith(RECORD_RAM):
             sram += len(bits) if bits is not None else width
             continue
-        matched = [p for p in excluded_patterns if re.fullmatch(p, path)]
-        if matched:
-            pattern_hits[matched[0]] += 1
-            excluded[unit_of(path)] += len(bits) if bits is not None else width
-            continue
-
         if bits is not None and len(bits) != width:
             raise SystemExit(f"sites.py: only {len(bits)} of the {width} bits of {path} "
                              "are registers")
@@ -242,11 +234,7 @@ def build_sites(found, memories, shapes, prefix, excluded_patterns):
             raise SystemExit(f"sites.py: {path} has {width} bits in {len(elements)} elements")
         for element in elements:
             sites.append(Site(unit_of(path), kind, element, width // len(elements), enum))
-
-    for pattern in excluded_patterns:
-        if pattern_hits[pattern] == 0:
-            raise SystemExit(f"sites.py: exclusion {pattern} matches no register")
-    return sites, excluded, sram, flop_bits
+    return sites, sram, flop_bits
 
 
 # -----------------------------------------------------------------------------
@@ -288,17 +276,17 @@ def draw_plan(sites, count, seed, ramp, stretch, folder):
             plan.write(f"{upset} {index} {bit} {offset}\n")
 
 
-def summary(sites, excluded, sram, flop_bits, folder):
+def summary(sites, sram, flop_bits, folder):
     per_unit = collections.Counter()
     latches = 0
     for site in sites:
         per_unit[site.unit] += site.width
         if site.kind == "latch":
             latches += site.width
-    lines = [f"{'unit':<26} bits drawn   bits excluded"]
-    for unit in sorted(set(per_unit) | set(excluded)):
-        lines.append(f"{unit:<26} {per_unit[unit]:>10}   {excluded[unit]:>13}")
-    lines.append(f"{'total':<26} {sum(per_unit.values()):>10}   {sum(excluded.values()):>13}")
+    lines = [f"{'unit':<26} bits drawn"]
+    for unit in sorted(per_unit):
+        lines.append(f"{unit:<26} {per_unit[unit]:>10}")
+    lines.append(f"{'total':<26} {sum(per_unit.values()):>10}")
     lines.append("")
     lines.append(f"variables drawn              {len(sites)}")
     lines.append(f"clock-gate latch bits drawn  {latches}")
@@ -313,7 +301,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=["barrel", "endcap"])
     parser.add_argument("--files", default="rtl/lul.f")
-    parser.add_argument("--exclude", default="dv/upset/exclude.txt")
     parser.add_argument("--out", required=True)
     parser.add_argument("--upsets", type=int, default=5000)
     parser.add_argument("--seed", type=int, required=True)
@@ -329,18 +316,15 @@ def main():
     wrapper = pathlib.Path(f"rtl/{top}.sv")
     file_list = pathlib.Path(args.files)
 
-    patterns = [line.split()[0] for line in pathlib.Path(args.exclude).read_text().splitlines()
-                if line.strip() and not line.startswith("#")]
-
     copies = copy_sources(file_list, wrapper, folder / "src")
     found, memories = registers(run_yosys(copies, top, folder))
     shapes = Shapes(run_slang(file_list, wrapper, top, folder))
-    sites, excluded, sram, flop_bits = build_sites(found, memories, shapes, "u_top.", patterns)
+    sites, sram, flop_bits = build_sites(found, memories, shapes, "u_top.")
 
     write_includes(sites, folder, "tb_top.dut")
     write_table(sites, folder)
     draw_plan(sites, args.upsets, args.seed, args.ramp, args.stretch, folder)
-    sys.stdout.write(summary(sites, excluded, sram, flop_bits, folder))
+    sys.stdout.write(summary(sites, sram, flop_bits, folder))
     (folder / "flat.json").unlink()
     (folder / "ast.json").unlink()
 
