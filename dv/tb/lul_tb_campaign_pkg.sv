@@ -29,7 +29,6 @@ package lul_tb_campaign_pkg;
   typedef enum int {
     OutCorrect,
     OutFlagged,
-    OutExtra,
     OutMissing,
     OutHang,
     OutSilent
@@ -39,14 +38,14 @@ package lul_tb_campaign_pkg;
     case (outcome)
       OutCorrect: return "correct";
       OutFlagged: return "flagged";
-      OutExtra:   return "extra";
       OutMissing: return "missing";
       OutHang:    return "hang";
       default:    return "silent";
     endcase
   endfunction
 
-  // counts of the words of one window
+  // Counts of the words of one window. A word that matches no pending road
+  // is counted in extra, and also in silent when it carries no flag.
   class lul_window_tally;
     int    words;
     int    correct;
@@ -58,16 +57,15 @@ package lul_tb_campaign_pkg;
     int    extra_flagged;
     string details        [$];
 
-    // A flagged word whose crossing or road was upset cannot be matched to
-    // its slot, so it stands for one of the missing words
+    // A word whose crossing or road was upset cannot be matched to its slot,
+    // so it stands for one of the missing words
     function int missing_unexplained();
-      return (missing > extra_flagged) ? missing - extra_flagged : 0;
+      return (missing > extra) ? missing - extra : 0;
     endfunction
 
     function lul_outcome_e outcome();
       if (silent > 0) return OutSilent;
       if (missing_unexplained() > 0) return OutMissing;
-      if (extra > extra_flagged) return OutExtra;
       if (flagged > 0 || extra_flagged > 0) return OutFlagged;
       return OutCorrect;
     endfunction
@@ -166,8 +164,15 @@ package lul_tb_campaign_pkg;
         end
       end
       tally.extra++;
-      if (any_flag(w) || parity_bad) tally.extra_flagged++;
-      tally.details.push_back($sformatf("extra seen %s", word_text(w)));
+      if (any_flag(w) || parity_bad) begin
+        tally.extra_flagged++;
+        tally.details.push_back($sformatf("flagged, matches no pending road, seen %s",
+                                          word_text(w)));
+      end else begin
+        tally.silent++;
+        tally.details.push_back($sformatf("silent, matches no pending road, seen %s",
+                                          word_text(w)));
+      end
     endfunction
 
     // Expected words that never came, then a clean slate for the next window
@@ -449,6 +454,76 @@ package lul_tb_campaign_pkg;
   endclass
 
   // ==========================================================================
+  // upset_outcomes: outcome of a window from made-up words
+  // ==========================================================================
+
+  class test_upset_outcomes extends lul_test;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    static function lul_decision_t word(int crossing, int road, int score);
+      lul_decision_t w = '0;
+      w.crossing  = crossing;
+      w.road      = road;
+      w.score     = score;
+      w.decision  = score >= 128;
+      w.hit_count = 32;
+      w.parity    = ^w;
+      return w;
+    endfunction
+
+    // one pending event with one road, then the given words past the base
+    // scoreboard
+    function void judge_case(string name, lul_decision_t seen[$], lul_outcome_e expected,
+                             int silent);
+      lul_campaign_scoreboard sb    = new();
+      lul_window_tally        tally = new();
+      lul_event_exp           e     = new();
+      lul_outcome             o     = new(null);
+      lul_slot                slot  = new();
+
+      slot.road = 17;
+      slot.options.push_back(word(3537, 17, 226));
+      o.slots.push_back(slot);
+      e.crossing = 3537;
+      e.outcomes.push_back(o);
+      sb.add(e);
+      foreach (seen[i]) begin
+        sb.words.push_back(seen[i]);
+        sb.word_close.push_back(-1);
+      end
+
+      sb.judge(0, tally);
+      sb.close_window(tally);
+      lul_log::check(tally.outcome() == expected && tally.silent == silent, $sformatf(
+                     "%s: outcome %s with %0d silent, expected %s with %0d", name,
+                     outcome_name(tally.outcome()), tally.silent, outcome_name(expected), silent));
+    endfunction
+
+    task automatic body();
+      lul_decision_t right    = word(3537, 17, 226);
+      lul_decision_t score    = word(3537, 17, 100);
+      lul_decision_t repeated = word(1351, 17, 208);
+      lul_decision_t flagged  = score;
+      lul_decision_t repeated_flagged = repeated;
+
+      flagged.flags.corrected = 1'b1;
+      flagged.parity = ^flagged[39:0];
+      repeated_flagged.flags.loss = 1'b1;
+      repeated_flagged.parity = ^repeated_flagged[39:0];
+
+      judge_case("own word", '{right}, OutCorrect, 0);
+      judge_case("wrong score without a flag", '{score}, OutSilent, 1);
+      judge_case("wrong score with a flag", '{flagged}, OutFlagged, 0);
+      judge_case("no word", {}, OutMissing, 0);
+      judge_case("earlier road repeated without a flag", '{repeated}, OutSilent, 1);
+      judge_case("earlier road repeated with a flag", '{repeated_flagged}, OutFlagged, 0);
+      judge_case("own word and a repeat without a flag", '{right, repeated}, OutSilent, 1);
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -456,6 +531,7 @@ package lul_tb_campaign_pkg;
     static function lul_test create(string name, lul_env env);
       test_upset_sites    upset_sites;
       test_upset_campaign upset_campaign;
+      test_upset_outcomes upset_outcomes;
       case (name)
         "upset_sites": begin
           upset_sites = new(env);
@@ -464,6 +540,10 @@ package lul_tb_campaign_pkg;
         "upset_campaign": begin
           upset_campaign = new(env);
           return upset_campaign;
+        end
+        "upset_outcomes": begin
+          upset_outcomes = new(env);
+          return upset_outcomes;
         end
         default: return null;
       endcase

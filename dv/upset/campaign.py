@@ -14,10 +14,12 @@ import sys
 import time
 
 BUILDS = {"barrel": 1, "endcap": 2}
-OUTCOMES = ["correct", "flagged", "extra", "missing", "hang", "silent"]
+OUTCOMES = ["correct", "flagged", "missing", "hang", "silent"]
 CORRECT_MIN = 0.99
 SILENT_MAX = 0.002
 
+FIELDS = {"words", "correct", "flagged", "silent", "flips", "missing", "extra", "extra_flagged",
+          "probe", "reset"}
 RESULT = re.compile(r"^UPSET (\d+) site (\d+) bit (\d+) cycle (\d+) outcome (\w+) (.*)$")
 
 
@@ -54,14 +56,17 @@ def chunk(build, index, first, count, args, folder):
 
 
 def site_check(build, args, folder):
-    """The site table in both simulators: every path resolves, every width agrees."""
-    table = f"+UPSET_SITES={folder / 'sites.tsv'}"
-    command = shlex.split(args.sim) + simulator_flags(build, folder) + [
-        args.sim_top, "tb_top", args.sim_seed, "1", "+TEST=upset_sites", table]
-    log = folder / "sites_sim.log"
-    results = [(run(command, log), log)]
-    if results[0][0] == 0 and "TEST upset_sites PASSED" not in log.read_text(errors="replace"):
-        results[0] = (1, log)
+    """The site table in both simulators, and the outcome rules of the scoreboard."""
+    results = []
+    for test, extra in (("upset_sites", [f"+UPSET_SITES={folder / 'sites.tsv'}"]),
+                        ("upset_outcomes", [])):
+        command = shlex.split(args.sim) + simulator_flags(build, folder) + [
+            args.sim_top, "tb_top", args.sim_seed, "1", f"+TEST={test}"] + extra
+        log = folder / f"{test}.log"
+        status = run(command, log)
+        if status == 0 and f"TEST {test} PASSED" not in log.read_text(errors="replace"):
+            status = 1
+        results.append((status, log))
 
     command = shlex.split(args.verilator) + ["--top-module", "tb_top"] + \
         simulator_flags(build, folder)
@@ -94,6 +99,9 @@ def read_chunk(log, expected_ids):
         if match:
             fields = line.split()
             values = dict(zip(fields[6::2], fields[7::2]))
+            if set(values) != FIELDS:
+                problems.append(f"{log}: unparsed result line: {line}")
+                continue
             results[int(match[1])] = {"site": int(match[2]), "bit": int(match[3]),
                                       "cycle": int(match[4]), "outcome": match[5], **values}
             continue
@@ -175,6 +183,11 @@ def suspects(results, messages):
     return found
 
 
+def unmatched_silent(result):
+    """Unflagged words of an upset that matched no pending road."""
+    return int(result["extra"]) - int(result["extra_flagged"])
+
+
 def report(build, results, words, messages, sites, summary):
     lines = [f"{'=' * 78}", f"{build} build", f"{'=' * 78}", "", summary.rstrip(), ""]
     earlier = earlier_upsets(results)
@@ -197,24 +210,26 @@ def report(build, results, words, messages, sites, summary):
     correct = totals["correct"] / count if count else 0.0
     silent = totals["silent"] / count if count else 1.0
     resets = sum(int(r.get("reset", "0")) for r in results.values())
-    decision_flips = sum(1 for r in results.values()
-                         if r["outcome"] == "silent" and int(r.get("flips", "0")) > 0)
-    unflagged = (totals["silent"] + totals["extra"]) / count if count else 1.0
+    silent_results = [r for r in results.values() if r["outcome"] == "silent"]
+    unmatched = sum(1 for r in silent_results if unmatched_silent(r) > 0)
+    decision_flips = sum(1 for r in silent_results if int(r["flips"]) > 0)
     correct_ok = count > 0 and correct >= CORRECT_MIN
     silent_ok = count > 0 and silent <= SILENT_MAX
-    lines.append(f"upsets                 {count}")
-    lines.append(f"correct                {100 * correct:.2f} %  (at least {100 * CORRECT_MIN:.0f} %)"
-                 f"  {'met' if correct_ok else 'MISSED'}")
-    lines.append(f"silent wrong           {100 * silent:.2f} %  (at most {100 * SILENT_MAX:.1f} %)"
-                 f"  {'met' if silent_ok else 'MISSED'}")
-    lines.append(f"silent or unflagged extra words      {100 * unflagged:.2f} %")
-    lines.append(f"silent with a flipped decision bit  {decision_flips}")
-    lines.append(f"resets after a bad window           {resets}")
-    lines.append(f"bad upsets after a silent design message since the last reset  "
-                 f"{len(suspected)}")
+    rows = [
+        ("upsets", f"{count}"),
+        ("correct", f"{100 * correct:.2f} %  (at least {100 * CORRECT_MIN:.0f} %)  "
+                    f"{'met' if correct_ok else 'MISSED'}"),
+        ("silent wrong", f"{100 * silent:.2f} %  (at most {100 * SILENT_MAX:.1f} %)  "
+                         f"{'met' if silent_ok else 'MISSED'}"),
+        ("silent, an unflagged word matched no pending road", f"{unmatched}"),
+        ("silent, a matched road's decision bit flipped", f"{decision_flips}"),
+        ("resets after a bad window", f"{resets}"),
+        ("bad upsets after an earlier design message, no reset between", f"{len(suspected)}"),
+    ]
+    lines += [f"{name:<62}{value}" for name, value in rows]
     lines.append("")
 
-    lines.append("Upsets that did not end correct")
+    lines.append("Upsets that did not end correct, or raised a design message")
     lines.append("")
     for upset in sorted(results):
         result = results[upset]
@@ -224,6 +239,9 @@ def report(build, results, words, messages, sites, summary):
         lines.append(f"{upset:>5} {result['outcome']:<8} {path}[{result['bit']}] ({kind}, {unit}) "
                      f"cycle {result['cycle']}, words {result.get('words')}, "
                      f"probe {result.get('probe')}, reset {result.get('reset')}")
+        if unmatched_silent(result) > 0:
+            lines.append(f"        {unmatched_silent(result)} word(s) without a flag matched no "
+                         "pending road, silent together with any road left without a word")
         if upset in earlier:
             first = results[earlier[upset]]
             lines.append(f"        the same variable took upset {earlier[upset]} (bit {first['bit']}) "
