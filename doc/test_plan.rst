@@ -200,7 +200,7 @@ model``) on 4,000 roads under each of eight parameter sets, two of which hold
 run scores 20,000 generated roads on the barrel build and compares them with
 the float model (``make accuracy``). The upset campaign draws
 single-bit upsets of every flop and latch (``make upsets``, and the shorter
-``make upsets-short``). The mutant run applies deliberate bugs to copies of the
+``make upsets-short``, section 1.5). The mutant run applies deliberate bugs to copies of the
 tree and expects a test to fail for each (``make mutants``).
 
 1.4 Mutants
@@ -272,6 +272,60 @@ M48    ``lul_param_store.sv``      param       error corrected after a scrubber 
 M49    ``lul_mac_array.sv``        datapath    clock roots of the MAC array woken
 M50    ``lul_param_store.sv``      param       scrubber read order
 =====  ==========================  ==========  ==================================================
+
+1.5 Upset campaign
+------------------
+
+The upset campaign forces single-bit upsets into the block under traffic, one
+upset per window, in both builds. The sites are every flop and clock-gate latch
+bit of the RTL, found in the elaborated netlist of each build by
+``dv/upset/sites.py``. Pipeline, state and parameter registers are drawn alike,
+the road table, the configuration registers and the copies of every TMR
+register included. No register is left out by name. The candidate records are
+an SRAM macro in the chip and are not drawn. A site is drawn with a weight equal
+to its width, so every bit is equally likely, and the upset lands at a cycle
+drawn between 300 and 1,200 cycles into the window's traffic. The flip is a
+deposit 1 ns after a falling clock edge and holds until the design writes the
+bit again. Before the windows run, the site table is checked in both
+simulators (``upset_sites``) and the outcome rules below are checked on
+made-up words (``upset_outcomes``).
+
+Every word of a window is judged against the reference model. A word with any
+flag set or with bad parity is flagged. A word that matches no pending road by
+crossing and road (for example a repeated word of an earlier road) stands for
+the road left without a word. A window that is not correct is followed by
+1,000 cycles of probe traffic, and by a reset and a new configuration when the
+probe is not clean. The upset then takes the worse outcome of the two. The
+outcomes, from best to worst, are given in the following table.
+
+===========  =================================================================
+Outcome      Condition
+===========  =================================================================
+correct      every road gave its expected word, with no flag
+flagged      every road gave its word or a flagged word in its place, and at
+             least one word carried a flag
+missing      a road gave no word and no word came in its place
+hang         the probe traffic gave no word
+silent       a word without a flag differs from its expectation, or matches no
+             pending road
+===========  =================================================================
+
+The campaign passes only when both criteria of the following table are met on
+each build. The same criteria judge ``make upsets`` (5,000 upsets per build)
+and ``make upsets-short`` (500). A chunk that does not finish, an upset without
+a result line and a failed site or outcome check fail the campaign.
+
+======================================  ============
+Criterion                               Limit
+======================================  ============
+upsets that end correct                 at least 99%
+upsets that end silent                  at most 0.2%
+======================================  ============
+
+The report (``report.txt`` in the output folder) gives the outcomes per unit
+and lists every upset that did not end correct with its site, its words and
+the design messages of its window. A silent upset whose unflagged word matched
+no pending road is marked as such.
 
 2. Cover points
 ===============

@@ -114,7 +114,9 @@ are taken from the RTL at every run with Yosys and slang, and the site table is
 checked in both simulators before the campaign runs on the event-driven
 simulator in `UPSET_CHUNKS` chunks per build, `JOBS` at a time. Every upset is
 forced from the testbench under traffic and judged against the reference model.
-The target fails when a criterion is missed or a chunk does not finish, and the
+Every flop and latch bit is drawn, and the test plan (section 1.5) gives the
+outcomes and the two criteria, which judge `make upsets-short` as well. The
+target fails when a criterion is missed or a chunk does not finish, and the
 report is written to `build/upset/report.txt`.
 
 `make pnr` lays out each build as one whole block, not unit by unit. It takes
@@ -174,7 +176,7 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 | Line and branch coverage of `rtl/` (Verilator summary), cover points hit over both builds | 96.7%, 90.9%, 29 of 29 | 96.3%, 90.5% | 90%, 90%, 29 of 29 | `make coverage` |
 | Formal proofs (unbounded) | 12 of 12 pass | | all | `make formal` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 100.00%, 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word (road table and configuration registers not drawn, and an unflagged word of no pending road not counted silent) | 100.00%, 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
 | Single-bit upsets ending with every word correct, and with a silent wrong word (before the gating) | 99.50%, 0 of 5,000 | 99.34%, 1 of 5,000 | 99%, at most 0.2% | `make upsets` |
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset (before the power changes) | passed | passed | pass | `make gls-BUILD` |
@@ -224,7 +226,9 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
   by a data root per datapath copy.
 - The full upset campaign (`make upsets`, 5,000 per build) was not run on this
   tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
-  latch bits among the sites of the barrel build) ended at 100.00% correct in
+  latch bits among the sites of the barrel build), run while the road table and
+  the configuration registers were left out and an unflagged word of no pending
+  road was not counted silent, ended at 100.00% correct in
   the barrel build and 99.80% in the end-cap build, with no silent wrong word.
 - `make ci` misses the half hour of the requirements. In a run of `.ci/run` on
   this tree in a fresh clone with an empty HOME, all six targets passed in
