@@ -177,7 +177,7 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 | Formal proofs (unbounded) | 12 of 12 pass | | all | `make formal` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
 | Of 500 single-bit upsets per build, ending correct, and with a silent wrong word (road table and configuration registers not drawn, and an unflagged word of no pending road not counted silent) | 100.00%, 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
-| Single-bit upsets ending with every word correct, and with a silent wrong word (before the gating) | 99.50%, 0 of 5,000 | 99.34%, 1 of 5,000 | 99%, at most 0.2% | `make upsets` |
+| Single-bit upsets ending with every word correct, and with a silent wrong word (before the gating, road table and configuration registers not drawn, and an unflagged word of no pending road not counted silent) | 99.50%, 0 of 5,000 | 99.34%, 1 of 5,000 | 99%, at most 0.2% | `make upsets` |
 | Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset (before the power changes) | passed | passed | pass | `make gls-BUILD` |
 | Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
