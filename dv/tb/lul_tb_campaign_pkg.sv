@@ -502,21 +502,22 @@ package lul_tb_campaign_pkg;
     endfunction
 
     task automatic body();
-      lul_decision_t right    = word(3537, 17, 226);
-      lul_decision_t score    = word(3537, 17, 100);
-      lul_decision_t repeated = word(1351, 17, 208);
-      lul_decision_t flagged  = score;
+      lul_decision_t right            = word(3537, 17, 226);
+      lul_decision_t score            = word(3537, 17, 100);
+      lul_decision_t repeated         = word(1351, 17, 208);
+      lul_decision_t flagged          = score;
       lul_decision_t repeated_flagged = repeated;
+      lul_decision_t none             [$];
 
-      flagged.flags.corrected = 1'b1;
-      flagged.parity = ^flagged[39:0];
+      flagged.flags.corrected     = 1'b1;
+      flagged.parity              = ^flagged[39:0];
       repeated_flagged.flags.loss = 1'b1;
-      repeated_flagged.parity = ^repeated_flagged[39:0];
+      repeated_flagged.parity     = ^repeated_flagged[39:0];
 
       judge_case("own word", '{right}, OutCorrect, 0);
       judge_case("wrong score without a flag", '{score}, OutSilent, 1);
       judge_case("wrong score with a flag", '{flagged}, OutFlagged, 0);
-      judge_case("no word", {}, OutMissing, 0);
+      judge_case("no word", none, OutMissing, 0);
       judge_case("earlier road repeated without a flag", '{repeated}, OutSilent, 1);
       judge_case("earlier road repeated with a flag", '{repeated_flagged}, OutFlagged, 0);
       judge_case("own word and a repeat without a flag", '{right, repeated}, OutSilent, 1);
