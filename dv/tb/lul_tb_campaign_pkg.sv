@@ -114,10 +114,14 @@ package lul_tb_campaign_pkg;
         bit parity_bad = ^w !== 1'b0;
         tally.words++;
 
+        // The base scoreboard matches a word while ignoring its loss and
+        // config_error flags, so a taken word is counted flagged when it
+        // carries any flag.
         if (word_close[i] >= 0) begin
-          if (parity_bad) begin
+          if (parity_bad || any_flag(w)) begin
             tally.flagged++;
-            tally.details.push_back($sformatf("flagged (parity) seen %s", word_text(w)));
+            tally.details.push_back($sformatf("flagged%s seen %s", parity_bad ? " (parity)" : "",
+                                              word_text(w)));
           end else tally.correct++;
           continue;
         end
@@ -473,10 +477,10 @@ package lul_tb_campaign_pkg;
       return w;
     endfunction
 
-    // one pending event with one road, then the given words past the base
-    // scoreboard
+    // One pending event with one road, then the given words, all taken by the
+    // base scoreboard for the road or all left to the campaign scoreboard
     function void judge_case(string name, lul_decision_t seen[$], lul_outcome_e expected,
-                             int silent);
+                             int silent, bit taken = 1'b0);
       lul_campaign_scoreboard sb    = new();
       lul_window_tally        tally = new();
       lul_event_exp           e     = new();
@@ -491,8 +495,9 @@ package lul_tb_campaign_pkg;
       sb.add(e);
       foreach (seen[i]) begin
         sb.words.push_back(seen[i]);
-        sb.word_close.push_back(-1);
+        sb.word_close.push_back(taken ? 0 : -1);
       end
+      slot.seen = taken;
 
       sb.judge(0, tally);
       sb.close_window(tally);
@@ -507,14 +512,19 @@ package lul_tb_campaign_pkg;
       lul_decision_t repeated         = word(1351, 17, 208);
       lul_decision_t flagged          = score;
       lul_decision_t repeated_flagged = repeated;
+      lul_decision_t right_flagged    = right;
       lul_decision_t none             [$];
 
-      flagged.flags.corrected     = 1'b1;
-      flagged.parity              = ^flagged[39:0];
-      repeated_flagged.flags.loss = 1'b1;
-      repeated_flagged.parity     = ^repeated_flagged[39:0];
+      flagged.flags.corrected          = 1'b1;
+      flagged.parity                   = ^flagged[39:0];
+      repeated_flagged.flags.loss      = 1'b1;
+      repeated_flagged.parity          = ^repeated_flagged[39:0];
+      right_flagged.flags.config_error = 1'b1;
+      right_flagged.parity             = ^right_flagged[39:0];
 
       judge_case("own word", '{right}, OutCorrect, 0);
+      judge_case("own word taken", '{right}, OutCorrect, 0, 1'b1);
+      judge_case("own word taken with config_error", '{right_flagged}, OutFlagged, 0, 1'b1);
       judge_case("wrong score without a flag", '{score}, OutSilent, 1);
       judge_case("wrong score with a flag", '{flagged}, OutFlagged, 0);
       judge_case("no word", none, OutMissing, 0);

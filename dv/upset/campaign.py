@@ -98,7 +98,7 @@ def read_chunk(log, expected_ids):
         match = RESULT.match(line)
         if match:
             fields = line.split()
-            values = dict(zip(fields[6::2], fields[7::2]))
+            values = dict(zip(fields[10::2], fields[11::2]))
             if set(values) != FIELDS:
                 problems.append(f"{log}: unparsed result line: {line}")
                 continue
