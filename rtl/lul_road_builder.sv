@@ -341,6 +341,18 @@ module lul_road_builder
   cand_t                        cand_d;
   lul_record_word_t             cand_records_q;
   lul_header_t                  cand_header_q;
+  lul_header_t                  cand_header;
+
+  logic                         witness_q;
+  logic                         twin_q;
+  logic                         twin_d;
+  logic                         edge_lost;
+  logic         [  Buffers-1:0] buffer_lost_q;
+  logic         [  Buffers-1:0] buffer_lost_d;
+  logic                         buffer_lost_load;
+  logic                         cand_lost_q;
+  logic                         cand_lost_d;
+  logic                         cand_lost_load;
 
   // ==========================================================================
   // Root gates
@@ -374,7 +386,8 @@ module lul_road_builder
   for (genvar k = 0; k < 3; k++) begin : g_copy_root
     lul_clock_gate u_copy_root_gate (
         .clk_i        (clk_i),
-        .enable_i     (wake_q[k] || event_valid_i || road_write_i.valid || refresh_i || !rst_ni),
+        .enable_i     (wake_q[k] || event_valid_i || road_write_i.valid || edge_lost || refresh_i ||
+                       !rst_ni),
         .test_enable_i(1'b0),
         .clk_o        (copy_root_clk[k])
     );
@@ -402,6 +415,93 @@ module lul_road_builder
       .enable_i     (data_enable),
       .test_enable_i(1'b0),
       .clk_o        (data_clk)
+  );
+
+  // ==========================================================================
+  // Lost-edge witness
+  // ==========================================================================
+
+  // The witness sits behind the gate and toggles on every enabled edge, and
+  // its twin on the copy roots follows it. They differ for one cycle after an
+  // edge that the data root or the gate lost, and everything in flight is
+  // then marked. A marked event is discarded at its tally with the event
+  // error and the loss flag, and a marked candidate leaves with a wrong
+  // header parity, so the sequencer aborts it with the input error.
+  always_ff @(posedge data_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      witness_q <= 1'b0;
+    end else if (data_enable) begin
+      witness_q <= !witness_q;
+    end
+  end
+
+  assign twin_d = data_enable ? !witness_q : witness_q;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
+  ) u_twin (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (data_enable || edge_lost),
+      .refresh_i (refresh_i),
+      .d_i       (twin_d),
+      .q_o       (twin_q)
+  );
+
+  assign edge_lost = (witness_q != twin_q);
+
+  // events held at the loss, cleared by the next fill
+  always_comb begin
+    buffer_lost_d = buffer_lost_q;
+    for (int b = 0; b < Buffers; b++) begin
+      if (edge_lost && (buffer_state[b] != BufferFree)) buffer_lost_d[b] = 1'b1;
+    end
+    if (fill) buffer_lost_d[fill_buffer] = 1'b0;
+  end
+
+  assign buffer_lost_load = fill || edge_lost;
+
+  lul_tmr_reg #(
+      .T         (logic [Buffers-1:0]),
+      .ResetValue('0),
+      .CopyClocks(1'b1)
+  ) u_buffer_lost (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (buffer_lost_load),
+      .refresh_i (refresh_i),
+      .d_i       (buffer_lost_d),
+      .q_o       (buffer_lost_q)
+  );
+
+  // Candidates being written out at the loss, kept until the last header of
+  // the road at the candidate port has left. A road that finishes in the
+  // cycle of the loss is marked at the port by edge_lost itself.
+  always_comb begin
+    cand_lost_d = cand_lost_q && !(cand_q.valid && cand_q.last);
+    if (edge_lost && (write_q.active || emit_q.valid || (cand_q.valid && !cand_q.last))) begin
+      cand_lost_d = 1'b1;
+    end
+  end
+
+  assign cand_lost_load = edge_lost || cand_q.valid;
+
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
+  ) u_cand_lost (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (cand_lost_load),
+      .refresh_i (refresh_i),
+      .d_i       (cand_lost_d),
+      .q_o       (cand_lost_q)
   );
 
   // ==========================================================================
@@ -771,7 +871,7 @@ module lul_road_builder
       result_d = '{
           valid: 1'b1,
           buffer: tally_q.buffer,
-          error: scan_q.error,
+          error: scan_q.error || buffer_lost_q[tally_q.buffer] || edge_lost,
           config_error: scan_q.config_error,
           any: (tally_pass != '0),
           road: lowest_road(tally_pass),
@@ -877,7 +977,8 @@ module lul_road_builder
         emit_straw_q[k]  <= write_hits[k].straw;
         emit_record_q[k] <= record_of(write_hits[k]);
       end
-      emit_fault_q <= ((write_q.word != '0) && emit_fault_q) || header_error[write_q.buffer];
+      emit_fault_q <= ((write_q.word != '0) && emit_fault_q) || header_error[write_q.buffer] ||
+                      buffer_lost_q[write_q.buffer];
     end
   end
 
@@ -992,13 +1093,22 @@ module lul_road_builder
     end
   end
 
+  // A marked header gets the parity that fails over its fields as sent.
+  always_comb begin
+    cand_header = cand_header_q;
+    if (cand_lost_q || edge_lost) begin
+      cand_header.parity = 1'b0;
+      cand_header.parity = !(^cand_header);
+    end
+  end
+
   assign cand_write_o = '{
           valid: cand_q.valid,
           first: cand_q.first,
           last: cand_q.last,
           word: cand_q.word,
           records: cand_records_q,
-          header: cand_header_q
+          header: cand_header
       };
 
   // ==========================================================================
