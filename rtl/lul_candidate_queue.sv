@@ -42,6 +42,13 @@ module lul_candidate_queue
     lul_header_t                data;
   } header_code_t;
 
+  // what the last edge behind the data root was to do, beside the witness
+  typedef struct packed {
+    logic toggle;
+    logic wrote;
+    logic read;
+  } twin_t;
+
   // candidate being written
   typedef struct packed {
     logic   active;
@@ -96,6 +103,16 @@ module lul_candidate_queue
   logic                                  header_clk;
 
   logic                                  root_clk;
+  logic                                  data_load;
+  logic                                  witness_q;
+  twin_t                                 twin_q;
+  twin_t                                 twin_d;
+  logic                                  edge_lost;
+  logic                                  write_lost;
+  logic                                  read_lost;
+  entry_mask_t                           entry_lost_q;
+  entry_mask_t                           entry_lost_d;
+  lul_record_word_t                      record_read_data;
   logic         [                   2:0] copy_root_clk;
   (* keep *) logic [2:0]                 wake_q;
   logic                                  wake_d;
@@ -157,7 +174,7 @@ module lul_candidate_queue
   for (genvar k = 0; k < 3; k++) begin : g_copy_root
     lul_clock_gate u_copy_root_gate (
         .clk_i        (clk_i),
-        .enable_i     (wake_q[k] || cand_write_i.valid || refresh_i || !rst_ni),
+        .enable_i     (wake_q[k] || cand_write_i.valid || edge_lost || refresh_i || !rst_ni),
         .test_enable_i(1'b0),
         .clk_o        (copy_root_clk[k])
     );
@@ -249,8 +266,17 @@ module lul_candidate_queue
       .write_data_i(cand_write_i.records),
       .read_i      (record_read_i.valid),
       .read_addr_i (AddrWidth'({record_read_i.entry, record_read_i.word})),
-      .read_data_o (record_data_o)
+      .read_data_o (record_read_data)
   );
+
+  // A read whose edge was lost leaves the word of the read before, so every
+  // record of it is made to fail its parity.
+  always_comb begin
+    record_data_o = record_read_data;
+    for (int k = 0; k < RecordsPerWord; k++) begin
+      record_data_o[k].parity = record_read_data[k].parity ^ read_lost;
+    end
+  end
 
   // ==========================================================================
   // Headers and waiting list
@@ -341,7 +367,10 @@ module lul_candidate_queue
 
     always_comb begin
       header_view[e] = header_q[e].data;
-      if (header_double[e]) header_view[e].parity = !(^header_q[e].data[HeaderBits-2:0]);
+      if (header_double[e] || entry_lost_q[e] ||
+          (write_lost && (fill_q.entry == entry_t'(e)))) begin
+        header_view[e].parity = !(^header_q[e].data[HeaderBits-2:0]);
+      end
     end
   end
 
@@ -381,6 +410,74 @@ module lul_candidate_queue
   assign head_o.valid  = !waiting_empty && !head_single;
   assign head_o.entry  = waiting_empty ? '0 : waiting_head;
   assign head_o.header = waiting_empty ? '0 : header_view[waiting_head];
+
+  // ==========================================================================
+  // Lost-edge witness
+  // ==========================================================================
+
+  // The witness sits behind the data root and toggles on every load there,
+  // and its twin on the copy roots follows it and notes whether the load
+  // wrote a candidate word or read a record. They differ for one cycle after
+  // an edge that the data root lost. A lost write leaves a word of an earlier
+  // candidate in the entry being filled, which is then marked until its next
+  // allocation, and a marked header fails its parity at the head. The
+  // entry is also marked at once, because it can reach the head in that
+  // cycle. A lost rewrite of a corrected head needs nothing, because the
+  // head is rewritten again.
+  assign data_load = word_write || record_read_i.valid || accept || head_fix;
+
+  always_ff @(posedge root_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      witness_q <= 1'b0;
+    end else if (data_load) begin
+      witness_q <= !witness_q;
+    end
+  end
+
+  always_comb begin
+    twin_d = '{toggle: witness_q, wrote: 1'b0, read: 1'b0};
+    if (data_load) begin
+      twin_d = '{toggle: !witness_q, wrote: word_write || accept, read: record_read_i.valid};
+    end
+  end
+
+  lul_tmr_reg #(
+      .T         (twin_t),
+      .ResetValue('0),
+      .CopyClocks(1'b1)
+  ) u_twin (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (data_load || edge_lost),
+      .refresh_i (refresh_i),
+      .d_i       (twin_d),
+      .q_o       (twin_q)
+  );
+
+  assign edge_lost  = (witness_q != twin_q.toggle);
+  assign write_lost = edge_lost && twin_q.wrote;
+  assign read_lost  = edge_lost && twin_q.read;
+
+  always_comb begin
+    entry_lost_d = entry_lost_q;
+    if (allocate) entry_lost_d[alloc_entry] = 1'b0;
+    if (write_lost) entry_lost_d[fill_q.entry] = 1'b1;
+  end
+
+  lul_tmr_reg #(
+      .T         (entry_mask_t),
+      .ResetValue('0),
+      .CopyClocks(1'b1)
+  ) u_entry_lost (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (allocate || edge_lost),
+      .refresh_i (refresh_i),
+      .d_i       (entry_lost_d),
+      .q_o       (entry_lost_q)
+  );
 
   // ==========================================================================
   // Status
