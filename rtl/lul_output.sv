@@ -49,6 +49,9 @@ module lul_output
   logic                         control_load;
   logic                         push;
   logic                         pop;
+  logic                         push_lost;
+  logic                         head_repair;
+  code_t                        shadow_q;
   logic                         full;
   logic                         empty;
   lul_decision_t                word;
@@ -67,23 +70,34 @@ module lul_output
   // Root gates
   // ==========================================================================
 
-  // The data root clocks the entries and opens for a word coming in. Each TMR
-  // copy has a root of its own, opened for a word in or out, a waiting word,
-  // a loss pulse and the refresh.
+  // The data root clocks the entries and opens for a word coming in or an
+  // entry to repair. The shadow of the last word pushed has a root of its own,
+  // so one lost edge never reaches both. Each TMR copy has a root of its own,
+  // opened for a word in or out, a waiting word, a loss pulse, a repair and
+  // the refresh.
   logic       data_wake;
   logic       copy_wake;
   logic       root_clk;
+  logic       shadow_root_clk;
   logic [2:0] copy_root_clk;
   logic       loss_pending;
 
-  assign data_wake = retire_i.valid || !rst_ni;
-  assign copy_wake = retire_i.valid || !empty || loss_i || loss_pending || refresh_i || !rst_ni;
+  assign data_wake = retire_i.valid || push_lost || !rst_ni;
+  assign copy_wake = retire_i.valid || !empty || loss_i || loss_pending || push_lost || refresh_i ||
+                     !rst_ni;
 
   lul_clock_gate u_root_gate (
       .clk_i        (clk_i),
       .enable_i     (data_wake),
       .test_enable_i(1'b0),
       .clk_o        (root_clk)
+  );
+
+  lul_clock_gate u_shadow_root_gate (
+      .clk_i        (clk_i),
+      .enable_i     (retire_i.valid || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (shadow_root_clk)
   );
 
   for (genvar k = 0; k < 3; k++) begin : g_copy_root
@@ -181,31 +195,84 @@ module lul_output
   // Queue
   // ==========================================================================
 
-  // Every entry has its own gate, opened by a push to it, and keeps its hold
-  // multiplexer so that an extra edge from an upset gate latch reloads the
-  // entry's own word instead of the word being pushed.
+  // Every entry has its own gate, opened by a push to it or its repair, and
+  // keeps its hold multiplexer so that an extra edge from an upset gate latch
+  // reloads the entry's own word instead of the word being pushed.
   for (genvar e = 0; e < Depth; e++) begin : g_entry
     logic entry_write;
+    logic entry_repair;
     logic entry_clk;
 
-    assign entry_write = push && (index_t'(control_q.write_ptr) == index_t'(e));
+    assign entry_write  = push && (index_t'(control_q.write_ptr) == index_t'(e));
+    assign entry_repair = push_lost && (index_t'(control_q.write_ptr - 1'b1) == index_t'(e));
 
     lul_clock_gate u_clock_gate_entry (
         .clk_i        (root_clk),
-        .enable_i     (entry_write),
+        .enable_i     (entry_write || entry_repair),
         .test_enable_i(1'b0),
         .clk_o        (entry_clk)
     );
 
     always_ff @(posedge entry_clk) begin
       if (entry_write) storage_q[e] <= push_code;
+      else if (entry_repair) storage_q[e] <= shadow_q;
     end
   end
 
   assign head_code = storage_q[index_t'(control_q.read_ptr)];
 
+  // ==========================================================================
+  // Lost-edge repair
+  // ==========================================================================
+
+  // The witness sits behind the data root and toggles on every push, and its
+  // twin on the copy roots follows it and notes the push. They differ for
+  // one cycle after a push whose edge the data root lost, so that entry still
+  // holds a word of an earlier lap. It is then written again from the
+  // shadow. A push into an empty queue is at the head at once, so the head
+  // is held back in the repair cycle.
+  typedef struct packed {
+    logic toggle;
+    logic pushed;
+  } twin_t;
+
+  logic  witness_q;
+  twin_t twin_q;
+  twin_t twin_d;
+
+  always_ff @(posedge shadow_root_clk) begin
+    if (push) shadow_q <= push_code;
+  end
+
+  always_ff @(posedge root_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      witness_q <= 1'b0;
+    end else if (push) begin
+      witness_q <= !witness_q;
+    end
+  end
+
+  assign twin_d = push ? '{toggle: !witness_q, pushed: 1'b1} : '{toggle: witness_q, pushed: 1'b0};
+
+  lul_tmr_reg #(
+      .T         (twin_t),
+      .ResetValue('0),
+      .CopyClocks(1'b1)
+  ) u_twin (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (push || push_lost),
+      .refresh_i (refresh_i),
+      .d_i       (twin_d),
+      .q_o       (twin_q)
+  );
+
+  assign push_lost   = (witness_q != twin_q.toggle) && twin_q.pushed;
+  assign head_repair = push_lost && (control_q.read_ptr + 1'b1 == control_q.write_ptr);
+
   assign retire_ready_o   = !full;
-  assign decision_valid_o = !empty;
+  assign decision_valid_o = !empty && !head_repair;
   assign sent_o           = pop;
 
   // ==========================================================================
