@@ -286,6 +286,22 @@ load enable as a hold multiplexer, so an extra edge from an upset gate latch
 changes nothing. With the block enabled and no event, both roots stay closed and
 the copy roots open only for the refresh strobe.
 
+A witness flop ``witness_q`` behind the coarse gate toggles on every edge it
+passes, and a twin in ``lul_tmr_reg`` on the copy roots follows it. They differ
+for one cycle after an edge that the data root or the coarse gate lost
+(``edge_lost``), and in that cycle every event buffer that is not free is marked
+in a voted bit of its own (``buffer_lost_q``), cleared by its next fill. A
+marked event, and any event tallied in the cycle of the loss, has the event
+error at its result, so it is discarded with the loss flag and counted in
+EVENT_PARITY. A road written out of a marked buffer takes the header fault of
+a double-bit crossing error. The candidates in the write-out, emit and
+candidate stages at the loss are marked in a voted bit (``cand_lost_q``) until
+the last word of the road at the candidate port has left, and a road that
+leaves in the cycle of the loss is marked by ``edge_lost`` itself. A marked
+header leaves with the parity that fails over its fields as sent, so the
+sequencer aborts the road with the input error. The copy roots also open on
+``edge_lost``.
+
 Each event buffer holds the event with SECDED check bits in two kinds of code
 word. Every hit (straw, drift, ToT, HT and its parity bit, 21 bits) has a
 (39,32) Hsiao code shortened to 28 bits, and the crossing and the mask (44 bits)
@@ -389,6 +405,20 @@ a head rewrite, and the record RAM behind ``u_clock_gate_records``, which opens
 on a record write or read. Both take the data root. The headers keep their
 write enable as a hold multiplexer. With no candidate in flight neither root
 opens except the copy roots for the refresh strobe.
+
+A witness flop ``witness_q`` on the data root toggles on every header or record
+load, and a twin in ``lul_tmr_reg`` on the copy roots follows it and notes
+whether the load wrote a candidate word or read a record. They differ for one
+cycle after an edge that the data root lost. A lost write leaves a
+word of an earlier candidate in the entry being filled, which is then marked in
+a voted bit (``entry_lost_q``) until its next allocation. A marked header, and
+the header of the entry named by the fill register in the cycle of the loss,
+fails its parity at the head, so the sequencer aborts the road with the input
+error. A lost read leaves the record word of the read before at the port, and
+every record of it is sent with its parity bit inverted, so the road is
+aborted in the same way. A lost rewrite of a corrected head needs nothing,
+because the head still fails its code and is rewritten again. The copy roots
+also open on the loss.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first
@@ -717,9 +747,20 @@ has its own clock gate (``g_entry[e].u_clock_gate_entry``), opened by a push to
 that entry, and keeps its hold multiplexer, so that an extra edge from an upset
 gate latch reloads the entry's own code word rather than the word being pushed.
 The entry gates sit behind the root gate ``u_root_gate``, which opens for a
-retire request. The two ``lul_tmr_reg`` take their copy clocks from the three
-roots ``g_copy_root[k].u_copy_root_gate``, which open for a retire request, a
-word in the queue, a loss pulse or its registered value, the refresh and reset.
+retire request or a repair. The ``lul_tmr_reg`` instances take their copy clocks
+from the three roots ``g_copy_root[k].u_copy_root_gate``, which open for a
+retire request, a word in the queue, a loss pulse or its registered value, a
+repair, the refresh and reset.
+
+Every push also loads the code word into a shadow register (72 flops) behind a
+root of its own, ``u_shadow_root_gate``, which opens for a retire request. A
+witness flop behind the data root toggles on every push, and a twin in
+``lul_tmr_reg`` on the copy roots follows it and notes the push. They differ
+for one cycle after a push whose edge the data root lost, and in that
+cycle the entry of that push is written again from the shadow. A lost edge of
+the shadow root leaves the shadow stale, which is read only after a loss of
+the data root. When the repaired entry is at the head, the word is held back
+for that cycle, so the word leaves one cycle late and unchanged.
 
 4. Reset, clocks and protection
 ===============================
@@ -734,6 +775,13 @@ and the engine's stage registers and result buffers have gates of their own.
 them. They load on their enable and on the refresh strobe. A load
 in a refresh cycle stores the new value, because the refresh writes the voted
 value only in cycles without a load.
+
+An upset of a root gate's latch can hold it closed across one rising edge, so
+every data register behind that root misses the edge while the voted control
+state goes on. The fault manager has a data root per datapath copy (section
+3.3). The road builder, the candidate pool and the output queue each keep a
+witness flop behind the data root and a voted twin on the copy roots, whose
+difference marks the edge as lost (sections 2.2, 2.3 and 3.5).
 
 The top level holds the shared tick on the free clock. An interval timer of
 eight bits ends an interval every SCRUB cycles, or every 256 cycles while SCRUB

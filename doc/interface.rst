@@ -428,6 +428,13 @@ third pass. Aborted roads release their pool entry like completed ones. A
 single-bit error corrected in the decision queue sets corrected, and a double-bit
 error there sets uncorrectable.
 
+A clock edge lost by the data root of the road builder discards every event the
+builder holds with the loss flag, counted in EVENT_PARITY, and aborts the roads
+then being written out with input_error. One lost by the data root of the
+candidate pool aborts the road whose candidate word or record it carried with
+input_error. One lost by the data root of the decision queue delays the word
+pushed at that edge by one cycle and leaves it unchanged.
+
 8. Register map
 ===============
 
