@@ -1046,12 +1046,9 @@ It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
 ============================
 
 - ``root_gate_upset`` is listed as known in both builds. A lost edge of the
-  data root of the road builder or of the output queue gives a word of an
-  earlier road in place of the road's own word, and in the end-cap build a lost
-  edge of the candidate pool's data root gives a wrong score without a flag.
-  These data roots clock registers that no vote or code covers at that edge.
-  The fault manager's case (a stale step committed in the barrel build) was
-  fixed by a data root per datapath copy.
+  register file's data root drops the counter increments of that edge, so
+  CANDIDATES ends one below the number of words taken and the final counter
+  check fails. Every word of the lost-edge cases is judged correct or flagged.
 - The cover points are counted in the testbench as well as in the covergroup
   ``cg_points``. The summary of ``verilator_coverage`` gives the covergroup per
   build, where a point that only the other build reaches counts as missed, so

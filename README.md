@@ -215,13 +215,10 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 - Sign-off is partial. The synthesized netlists equal the RTL only with the
   checker's glitch rule off, and the equivalence proofs, gate-level runs and
   upsets on routed netlists ran on the tree before the power changes.
-- A lost edge of the data root of the road builder or of the output queue
-  gives a word of an earlier road in place of the road's own word, and in the
-  end-cap build a lost edge of the candidate pool's data root gives a wrong
-  score, both without a flag (`root_gate_upset`, listed as known). A lost edge
-  needs an upset of the root's latch that holds it closed across a rising
-  edge. The wake terms themselves are voted. The fault manager's case was fixed
-  by a data root per datapath copy.
+- A lost edge of the register file's data root drops the counter increments
+  of that edge, so a counter such as CANDIDATES ends one short without a flag
+  (`root_gate_upset`, listed as known). A lost edge needs an upset of the
+  root's latch that holds it closed across a rising edge.
 - The full upset campaign (`make upsets`, 5,000 per build) was not run on this
   tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
   latch bits among the sites of the barrel build) ended at 100.00% correct in
