@@ -1140,6 +1140,440 @@ package lul_tb_fault_tests_pkg;
   endclass
 
   // ==========================================================================
+  // threshold_head_sweep, threshold_third_pass
+  // ==========================================================================
+
+  // MISMATCH, CORRECTED_FIRST, CORRECTED_SECOND and DOUBLE_FAULT
+  localparam bit [15:0] VoteCounters[4] = '{
+      RegMismatch, RegCorrectedFirst, RegCorrectedSecond, RegDoubleFault
+  };
+  localparam string     VoteNames   [4] = '{
+      "MISMATCH", "CORRECTED_FIRST", "CORRECTED_SECOND", "DOUBLE_FAULT"
+  };
+
+  // One road of 31 straws and random weights. Road A is scored by the model
+  // first, so that THRESHOLD can be set one above its score and then written
+  // to its score while its head runs.
+  class lul_threshold_test extends lul_fault_test;
+    localparam int Road           = 0;
+    localparam int MinHits        = 32;
+    localparam int HeadWeightByte = 448;
+    localparam int HeadBiasByte   = 456;
+
+    longint      hook_offset;  // hook cycle minus testbench cycle
+    longint      write_lead;   // start of a one-byte write to its commit
+    int unsigned votes[4];
+
+    function new(lul_env env);
+      super.new(env);
+      env.max_cycles = 40_000_000;
+    endfunction
+
+    task automatic set_up();
+      longint start;
+
+      // Head weights and bias are kept small so that scores spread over the
+      // range instead of saturating at 0 or 255.
+      foreach (weights[a]) weights[a] = 8'($urandom());
+      for (int j = 0; j < Units; j++) weights[HeadWeightByte+j] = 8'(int'($urandom_range(7)) - 4);
+      weights[HeadBiasByte] = 8'(int'($urandom_range(15)) - 8);
+      bring_up(MinHits, 0, 1);
+      env.write_road(Road, 128, 0, 15, 1'b1);
+      env.set_enable(1'b1);
+      @(negedge env.vif.clk);
+      hook_offset = env.vif.hook_cycle - env.cycle;
+
+      start = env.cycle;
+      set_threshold(threshold ^ 1);
+      write_lead = env.vif.threshold_change - hook_offset - start;
+      lul_log::check(write_lead > 0, "THRESHOLD write never reached the committed configuration");
+      lul_log::note($sformatf("a one-byte THRESHOLD write commits %0d cycles after it starts",
+                              write_lead));
+      read_votes(votes);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // THRESHOLD
+    // ------------------------------------------------------------------------
+
+    function lul_view view_at(int value);
+      lul_model road_table = env.table_copy();
+      lul_view  next;
+      road_table.set_config(value, MinHits, 0);
+      next = new(road_table, env.view.enable);
+      return next;
+    endfunction
+
+    // with no road in flight
+    task automatic set_threshold(int value);
+      env.write_reg(RegThreshold, 8'(value));
+      env.view = view_at(value);
+    endtask
+
+    // Written so that it commits at cycle target. Roads in flight may follow
+    // either value.
+    task automatic timed_threshold(int value, longint target, output longint commit);
+      if (target - write_lead <= env.cycle)
+        lul_log::error($sformatf("testbench: THRESHOLD commit at %0d asked too late", target));
+      env.begin_change(view_at(value));
+      env.wait_until(target - write_lead);
+      env.write_reg(RegThreshold, 8'(value));
+      env.end_change();
+      commit = env.vif.threshold_change - hook_offset;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Roads, words and counters
+    // ------------------------------------------------------------------------
+
+    // all 32 layers, score below 255 so that THRESHOLD can sit above it
+    function void draw_road(output bit [31:0] valid, output lul_hit_t hits[Layers],
+                            output int score);
+      int layers[$];
+      int drift [$];
+      int tot   [$];
+      int ht    [$];
+      bit decision;
+      do begin
+        road_hits(Road, AllLayers, valid, hits);
+        layers.delete();
+        drift.delete();
+        tot.delete();
+        ht.delete();
+        foreach (hits[l]) begin
+          layers.push_back(l);
+          drift.push_back(int'(hits[l].drift));
+          tot.push_back(int'(hits[l].tot));
+          ht.push_back(int'(hits[l].ht));
+        end
+        env.params[env.active_bank].score(layers, drift, tot, ht, score, decision);
+      end while (score > 254);
+    endfunction
+
+    function bit word_of(int crossing, int first, output lul_decision_t w);
+      for (int i = first; i < env.sb.words.size(); i++) begin
+        if (int'(env.sb.words[i].crossing) != crossing || int'(env.sb.words[i].road) != Road)
+          continue;
+        w = env.sb.words[i];
+        return 1'b1;
+      end
+      w = '0;
+      return 1'b0;
+    endfunction
+
+    // cycle the word of the road was taken
+    function longint word_cycle_of(int crossing, int first);
+      for (int i = first; i < env.sb.words.size(); i++)
+        if (int'(env.sb.words[i].crossing) == crossing && int'(env.sb.words[i].road) == Road)
+          return env.sb.word_cycle[i];
+      return -1;
+    endfunction
+
+    // Both head-result loads of the road, in testbench cycles after the
+    // edge that made them. Returns 0 when a load was not seen.
+    function bit head_loads(int crossing, longint after, output longint first,
+                            output longint second);
+      logic [17:0] key = {RoadWidth'(Road), CrossingWidth'(crossing)};
+      first  = -1;
+      second = -1;
+      for (int s = 0; s < 2; s++) begin
+        longint load[2];
+        bit     both = 1'b1;
+        for (int b = 0; b < 2; b++) begin
+          load[b] = env.vif.head_load[s][b] - hook_offset;
+          both &= env.vif.head_load_road[s][b] === key && load[b] > after;
+        end
+        if (!both) continue;
+        first  = (load[0] < load[1]) ? load[0] : load[1];
+        second = (load[0] < load[1]) ? load[1] : load[0];
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    task automatic read_votes(output int unsigned value[4]);
+      byte unsigned data[$];
+      int           count = RegDoubleFault + 2 - RegMismatch;
+      env.read_regs(RegMismatch, count, data);
+      foreach (VoteCounters[k]) begin
+        int index = VoteCounters[k] - RegMismatch;
+        value[k] = {data[index+1], data[index]};
+      end
+    endtask
+
+    // counts since the previous read
+    task automatic vote_deltas(output int unsigned delta[4]);
+      int unsigned now[4];
+      read_votes(now);
+      foreach (now[k]) begin
+        delta[k] = now[k] - votes[k];
+        votes[k] = now[k];
+      end
+    endtask
+
+    function string deltas_text(int unsigned delta[4]);
+      return $sformatf("MISMATCH +%0d, CORRECTED_FIRST +%0d, CORRECTED_SECOND +%0d, DOUBLE_FAULT +%0d",
+                       delta[0], delta[1], delta[2], delta[3]);
+    endfunction
+  endclass
+
+  // Road A on all layers and road B 20 to 300 cycles later, so that both
+  // slots are busy during A's head. THRESHOLD goes from S + 1 to S, where S
+  // is A's score, with the commit swept one cycle at a time across the
+  // cycles in which A's head passes run, latest first. A's word must be
+  // exact with either decision, and no vote counter may move. B keeps one
+  // distance from A for the whole sweep, because A's head moves with it.
+  class test_threshold_head_sweep extends lul_threshold_test;
+    localparam int Margin = 24;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // one pair of roads, and the THRESHOLD commit at e + offset when write
+    // is set, e being the cycle of A's hits
+    task automatic pair(bit write, longint offset, int gap, output longint e,
+                        output longint commit, output longint head_first,
+                        output longint head_second, output bit seen, output bit decision,
+                        output bit good);
+      bit            [31:0] valid_a;
+      bit            [31:0] valid_b;
+      lul_hit_t             hits_a      [Layers];
+      lul_hit_t             hits_b      [Layers];
+      int                   score;
+      int                   crossing_a;
+      int                   first;
+      longint               at_b;
+      lul_decision_t        w;
+      int unsigned          delta       [4];
+      string                where;
+
+      draw_road(valid_a, hits_a, score);
+      road_hits(Road, AllLayers, valid_b, hits_b);
+      set_threshold(score + 1);
+
+      first      = env.sb.words.size();
+      crossing_a = env.crossing_at(env.cycle + write_lead + 64);
+      e          = env.schedule_event(crossing_a, valid_a, hits_a);
+      at_b       = env.schedule_event(env.crossing_at(e + gap), valid_b, hits_b);
+      commit     = -1;
+      if (write) timed_threshold(score, e + offset, commit);
+      env.drain(3000);
+      seen = head_loads(crossing_a, e, head_first, head_second);
+      vote_deltas(delta);
+
+      where = write ? $sformatf("commit e+%0d, B at e+%0d", commit - e, at_b - e) :
+          $sformatf("no write, B at e+%0d", at_b - e);
+      good = 1'b1;
+      foreach (delta[k])
+        if (delta[k] != 0) begin
+          lul_log::error($sformatf("%s: %s moved by %0d without an upset", where, VoteNames[k],
+                                   delta[k]));
+          good = 1'b0;
+        end
+      decision = 1'b0;
+      if (!word_of(crossing_a, first, w)) begin
+        lul_log::error($sformatf("%s: no word for road A (crossing %0d)", where, crossing_a));
+        good = 1'b0;
+      end else begin
+        decision = w.decision;
+        if (w.flags.corrected || w.flags.uncorrectable || w.score != score || w.hit_count != 32) begin
+          lul_log::error($sformatf("%s: A's word %s, expected score %0d without corrected or uncorrectable",
+                                   where, word_text(w), score));
+          good = 1'b0;
+        end
+        if (w.decision !== 1'b0 && !write)
+          lul_log::error($sformatf("%s: decision set with THRESHOLD at score + 1", where));
+      end
+      lul_log::note($sformatf("%s: %s, S %0d, %s, %s", where,
+                              seen ? $sformatf("heads at e+%0d and e+%0d", head_first - e,
+                                               head_second - e) : "heads not seen",
+                              score, word_text(w), deltas_text(delta)));
+    endtask
+
+    task automatic body();
+      longint e;
+      longint commit;
+      longint head_first;
+      longint head_second;
+      longint earliest = -1;
+      longint latest = -1;
+      bit     seen;
+      bit     decision;
+      bit     good;
+      longint offsets    [$];
+      bit     decisions  [$];
+      int     gap;
+      int     between = 0;
+      int     failed = 0;
+      int     changes = 0;
+
+      set_up();
+      gap = int'($urandom_range(300, 20));
+
+      // head cycles of A
+      repeat (3) begin
+        pair(1'b0, 0, gap, e, commit, head_first, head_second, seen, decision, good);
+        if (!seen) continue;
+        if (earliest < 0 || head_first - e < earliest) earliest = head_first - e;
+        if (latest < 0 || head_second - e > latest) latest = head_second - e;
+      end
+      if (earliest < 0) begin
+        lul_log::error("no head-result load of road A seen, sweep not run");
+        finish_checks();
+        return;
+      end
+      lul_log::note($sformatf("A's head results load from e+%0d to e+%0d, commits swept from e+%0d to e+%0d",
+                              earliest, latest, latest + Margin, earliest - Margin));
+
+      // a late commit leaves the old decision, an early one gives the new
+      for (longint offset = latest + Margin; offset >= earliest - Margin; offset--) begin
+        pair(1'b1, offset, gap, e, commit, head_first, head_second, seen, decision, good);
+        offsets.push_back(commit - e);
+        decisions.push_back(decision);
+        if (seen && commit > head_first && commit <= head_second) between++;
+        if (!good) failed++;
+        if (decisions.size() > 1 && decisions[$] != decisions[$-1]) begin
+          changes++;
+          lul_log::note($sformatf("decision %0b from the commit at e+%0d", decision, commit - e));
+        end
+      end
+
+      lul_log::note($sformatf(
+                    "%0d positions, %0d committed between the edges that showed A's two head results, %0d failed, decision changed %0d times",
+                    offsets.size(), between, failed, changes));
+      lul_log::check(decisions[0] == 1'b0, $sformatf(
+                     "the latest commit (e+%0d) gave the new decision", offsets[0]));
+      lul_log::check(decisions[$] == 1'b1, $sformatf(
+                     "the earliest commit (e+%0d) gave the old decision", offsets[$]));
+      finish_checks();
+    endtask
+  endclass
+
+  // A head result upset in its first pass starts a third pass, and THRESHOLD
+  // goes from S + 1 to S with the commit swept from just before the second
+  // first-pass result to the word. The upset input must be outvoted.
+  class test_threshold_third_pass extends lul_threshold_test;
+    // a score bit in either layout of score and decision
+    localparam int HeadBit = 4;
+
+    int upsets;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic one_head(bit upset, bit write, longint offset, output longint e,
+                            output longint commit, output longint head_second,
+                            output longint word_at, output bit good);
+      bit            [31:0] valid;
+      lul_hit_t             hits        [Layers];
+      int                   score;
+      int                   crossing;
+      int                   first;
+      longint               head_first;
+      lul_decision_t        w;
+      int unsigned          delta       [4];
+      int unsigned          expected    [4];
+      bit                   seen;
+      string                heads;
+      string                where;
+
+      draw_road(valid, hits, score);
+      set_threshold(score + 1);
+
+      first    = env.sb.words.size();
+      crossing = env.crossing_at(env.cycle + write_lead + 64);
+      if (upset) begin
+        arm(0, FtHeadResult, FmLoad, 0, 0, HeadBit);
+        arm(1, FtHeadResult, FmLoad, 1, 0, HeadBit);
+      end
+      e      = env.schedule_event(crossing, valid, hits);
+      commit = -1;
+      if (write) timed_threshold(score, e + offset, commit);
+      env.drain(3000);
+      if (upset) begin
+        disarm(0);
+        disarm(1);
+        upsets += applied(0) + applied(1);
+        lul_log::check(applied(0) + applied(1) == 1, $sformatf(
+                       "%0d head upsets applied, expected 1", applied(0) + applied(1)));
+      end
+      seen    = head_loads(crossing, e, head_first, head_second);
+      word_at = word_cycle_of(crossing, first);
+      vote_deltas(delta);
+
+      heads = seen ? $sformatf("second head result e+%0d", head_second - e) :
+          "head results not seen";
+      where = write ? $sformatf("commit e+%0d (%s, word e+%0d)", commit - e, heads, word_at - e) :
+          $sformatf("no write (%s, word e+%0d)", heads, word_at - e);
+      if (!seen) head_second = -1;
+      foreach (expected[k]) expected[k] = 0;
+      if (upset) begin
+        expected[0] = 1;
+        expected[1] = 1;
+      end
+      good     = 1'b1;
+      foreach (delta[k])
+        if (delta[k] != expected[k]) begin
+          lul_log::error($sformatf("%s: %s +%0d, expected +%0d", where, VoteNames[k], delta[k],
+                                   expected[k]));
+          good = 1'b0;
+        end
+      if (!word_of(crossing, first, w)) begin
+        lul_log::error($sformatf("%s: no word for the road (crossing %0d)", where, crossing));
+        good = 1'b0;
+      end else if (w.flags.corrected != upset || w.flags.uncorrectable || w.score != score ||
+                   w.hit_count != 32) begin
+        lul_log::error($sformatf("%s: word %s, expected score %0d, corrected %0b, no uncorrectable",
+                                 where, word_text(w), score, upset));
+        good = 1'b0;
+      end
+      lul_log::note($sformatf("%s: S %0d, %s, %s", where, score, word_text(w),
+                              deltas_text(delta)));
+    endtask
+
+    task automatic body();
+      longint e;
+      longint commit;
+      longint head_second;
+      longint word_at;
+      longint from;
+      longint to;
+      bit     good;
+      int     positions = 0;
+      int     failed = 0;
+
+      set_up();
+      env.allow_faults(1'b1, 1'b0, 1'b0);
+
+      // first-pass head results without an upset, and the word after a vote
+      one_head(1'b0, 1'b0, 0, e, commit, head_second, word_at, good);
+      from = head_second - e - 2;
+      one_head(1'b1, 1'b0, 0, e, commit, head_second, word_at, good);
+      to = word_at - e;
+      if (from < 0 || to <= from) begin
+        lul_log::error($sformatf("head results and word not seen (e+%0d, e+%0d), sweep not run",
+                                 from, to));
+        finish_checks();
+        return;
+      end
+      lul_log::note($sformatf("THRESHOLD commits swept from e+%0d to e+%0d", from, to));
+
+      for (longint offset = from; offset <= to; offset++) begin
+        one_head(1'b1, 1'b1, offset, e, commit, head_second, word_at, good);
+        positions++;
+        failed += int'(!good);
+      end
+      lul_log::note($sformatf("%0d positions, %0d failed", positions, failed));
+
+      env.expect_count("MISMATCH", upsets, upsets);
+      env.expect_count("CORRECTED_FIRST", upsets, upsets);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -1232,6 +1666,14 @@ package lul_tb_fault_tests_pkg;
         end
         "builder_root_upset": begin
           test_builder_root_upset test = new(env);
+          return test;
+        end
+        "threshold_head_sweep": begin
+          test_threshold_head_sweep test = new(env);
+          return test;
+        end
+        "threshold_third_pass": begin
+          test_threshold_third_pass test = new(env);
           return test;
         end
         default: return null;

@@ -61,5 +61,8 @@ interface lul_tb_if (
   int                                gate_edges;
   longint                            head_write   [2];
   logic          [               17:0] slot_road    [2];
+  longint                            threshold_change;
+  longint                            head_load    [2][2];
+  logic          [               17:0] head_load_road [2][2];
 
 endinterface

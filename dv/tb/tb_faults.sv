@@ -60,6 +60,7 @@
 `define LUL_TMR_BUSY    `LUL_DUT.u_candidate_queue.u_busy
 `define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
 `define LUL_TMR_SLOT1   `LUL_SLOT1.u_control
+`define LUL_THRESHOLD   `LUL_DUT.config_q.threshold
 
 module tb_faults
   import lul_pkg::*;
@@ -1347,6 +1348,33 @@ module tb_faults
       $display("NOTE    [hook cycle %0d] root gate of unit %0d root %0d opened for an extra edge",
                cycle, vif.fault_index[ch], vif.fault_copy[ch]);
       vif.fault_count[ch]++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // THRESHOLD commits and head-result loads
+  // --------------------------------------------------------------------------
+
+  // Commits and loads are stamped at the edge after them, so the distance
+  // between two stamps is exact. A load that leaves a buffer unchanged is
+  // not seen.
+  logic    [7:0] threshold_seen;
+  vector_t       head_buffer_seen[2][2];
+
+  always @(posedge vif.clk) begin
+    if (`LUL_THRESHOLD !== threshold_seen) begin
+      threshold_seen = `LUL_THRESHOLD;
+      vif.threshold_change <= cycle;
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        automatic vector_t head = peek(FtHeadResult, s, b);
+        if (head !== head_buffer_seen[s][b]) begin
+          head_buffer_seen[s][b]   = head;
+          vif.head_load[s][b]      <= cycle;
+          vif.head_load_road[s][b] <= slot_road(s);
+        end
+      end
     end
   end
 
