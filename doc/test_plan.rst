@@ -141,6 +141,10 @@ Test                             Checks
 ``valid_flop_idle``              a MAC stage valid set in an idle cycle, road not aborted
 ``gate_edge_lost``               a lost edge of each slot flag gate and of the late h7 load, voted
 ``retire_after_input_error``     a finished road retires within its bound beside failing reloads
+``threshold_head_sweep``         THRESHOLD committed at each cycle around a head with both slots busy,
+                                 word exact with either decision and no vote counted
+``threshold_third_pass``         THRESHOLD committed at each cycle from a head's first results to its
+                                 word after a first-result upset, voted with the model's score
 ===============================  ======================================================================
 
 In ``retire_after_input_error`` the port is stalled until both slots hold a
@@ -158,6 +162,23 @@ word. In ``make tests`` the measured road left 6 cycles after the port became
 ready in both builds and in both cases (3 of 9 and 8 of 14 headers failing), so
 it waited only for the five words queued or on show and for none of the
 failing reloads.
+
+In ``threshold_head_sweep`` road A hits all 32 layers of a road 31 straws wide
+and road B follows at a distance of 20 to 300 cycles, drawn once per run, so
+that both slots are busy during the head of A. THRESHOLD is set to S + 1, where S
+is the model's score of A, and a one-byte write over I2C sets it to S. Its commit
+is swept one cycle at a time, from 24 cycles after the last head result of A to
+24 cycles before the first, as the testbench hooks see them in three runs without
+the write. Every position takes a fresh pair of roads. The word of A must carry
+the model's score with either decision and without corrected or uncorrectable,
+and MISMATCH, CORRECTED_FIRST, CORRECTED_SECOND and DOUBLE_FAULT must not move.
+The latest commit must give the old decision and the earliest the new one.
+
+In ``threshold_third_pass`` the first result of the head (A1 or P1) is upset in
+one bit of its score, and the commit is swept from two cycles before the second
+head result to the cycle the word is taken. Each word must be voted with the
+model's score, and each road must add one to MISMATCH and CORRECTED_FIRST and
+nothing to CORRECTED_SECOND or DOUBLE_FAULT.
 
 The tests written for code that no other test reaches (section 3) are listed
 in the following table.
