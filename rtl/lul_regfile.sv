@@ -124,8 +124,8 @@ module lul_regfile
   // status change, a registered increment or STATUS bit, and a change of the
   // configuration error. Increments are registered from the status pulses, so
   // the pulse itself opens the root in its cycle and its registered copy in
-  // the next. ENABLE and THRESHOLD have one root per copy, opened by any host
-  // access and the refresh.
+  // the next. The voted configuration registers have one root per copy,
+  // opened by any host access and the refresh.
   logic       data_wake;
   logic       copy_wake;
   logic       root_clk;
@@ -344,7 +344,8 @@ module lul_regfile
   // Configuration registers
   // ==========================================================================
 
-  // ENABLE and THRESHOLD are voted, the other fields carry a parity bit each.
+  // ENABLE and THRESHOLD are voted. The other fields are voted together with
+  // a parity bit each, which is checked on the voted value.
   typedef struct packed {
     logic       enable;
     logic [7:0] threshold;
@@ -373,6 +374,12 @@ module lul_regfile
 
   typedef logic [Fields-1:0] field_mask_t;
 
+  // The parity sits above the fields, so a field keeps its bit position.
+  typedef struct packed {
+    field_mask_t parity;
+    guarded_t    fields;
+  } checked_t;
+
   localparam voted_t VotedReset = '{enable: 1'b0, threshold: 8'h80};
 
   localparam guarded_t GuardedReset = '{
@@ -396,6 +403,8 @@ module lul_regfile
     parity[FieldScrub]     = ^g.scrub_interval;
     return parity;
   endfunction
+
+  localparam checked_t CheckedReset = '{parity: field_parity(GuardedReset), fields: GuardedReset};
 
   voted_t      voted_q;
   guarded_t    guarded_q;
@@ -595,29 +604,35 @@ module lul_regfile
       .q_o       (voted_q)
   );
 
-  logic config_load;
-  logic config_clk;
+  logic     config_load;
+  checked_t checked_d;
+  checked_t checked_q;
 
   assign config_load = write_accept && (|field_load);
 
-  lul_clock_gate u_clock_gate_config (
-      .clk_i        (root_clk),
-      .enable_i     (config_load || !rst_ni),
-      .test_enable_i(1'b0),
-      .clk_o        (config_clk)
-  );
-
   // A write stores the parity of its own field only, so the parity error of
   // another field stays until that field is written again.
-  always_ff @(posedge config_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      guarded_q <= GuardedReset;
-      parity_q  <= field_parity(GuardedReset);
-    end else if (config_load) begin
-      guarded_q <= guarded_d;
-      parity_q  <= (parity_q & ~field_load) | (field_parity(guarded_d) & field_load);
-    end
-  end
+  assign checked_d = '{
+          parity: (parity_q & ~field_load) | (field_parity(guarded_d) & field_load),
+          fields: guarded_d
+      };
+
+  lul_tmr_reg #(
+      .T         (checked_t),
+      .ResetValue(CheckedReset),
+      .CopyClocks(1'b1)
+  ) u_guarded (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (config_load),
+      .refresh_i (refresh_i),
+      .d_i       (checked_d),
+      .q_o       (checked_q)
+  );
+
+  assign guarded_q = checked_q.fields;
+  assign parity_q  = checked_q.parity;
 
   always_comb begin
     config_o                = '0;
@@ -947,11 +962,12 @@ module lul_regfile
 
   // the roots are open for every load behind them
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (config_load || write_accept || (|status_clear) || counter_clear
+                   (write_accept || (|status_clear) || counter_clear
                     || (status_i != unit_status_q) || (|group_active) || (|status_set)) |-> data_wake)
   else $error("lul_regfile: load behind a closed data root");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_accept && voted_load) |-> copy_wake)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_accept && voted_load) || config_load
+                   |-> copy_wake)
   else $error("lul_regfile: load behind a closed copy root");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -516,24 +516,34 @@ module lul_road_builder
   assign road_write = road_write_i.valid && road_write_ready_o;
   assign write_hold = road_write_i.valid && !road_write_ready_o;
 
+  // Each entry is voted with its parity bit, and the parity is checked on the
+  // voted value. One upset copy is outvoted and rewritten at the next refresh,
+  // while the same bit upset in two copies fails the parity.
   for (genvar r = 0; r < RoadCount; r++) begin : g_table
-    lul_road_t entry_q;
+    lul_road_t entry;
 
-    always_ff @(posedge data_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q <= '0;
-      end else if (road_write && (road_write_i.index == RoadWidth'(r))) begin
-        entry_q <= road_write_i.entry;
-      end
-    end
+    lul_tmr_reg #(
+        .T         (lul_road_t),
+        .ResetValue('0),
+        .CopyClocks(1'b1)
+    ) u_entry (
+        .clk_i     (clk_i),
+        .copy_clk_i(copy_root_clk),
+        .rst_ni    (rst_ni),
+        .enable_i  (road_write && (road_write_i.index == RoadWidth'(r))),
+        .refresh_i (refresh_i),
+        .d_i       (road_write_i.entry),
+        .q_o       (entry)
+    );
 
-    assign road_table[r]   = entry_q;
-    assign road_corrupt[r] = ^entry_q;
-    assign road_usable[r]  = entry_q.enable && !road_corrupt[r];
+    assign road_table[r]   = entry;
+    assign road_corrupt[r] = ^entry;
+    assign road_usable[r]  = entry.enable && !road_corrupt[r];
   end
 
-  // The error is a level straight from the table flops, so it is seen while
-  // the gate is closed and stays until the entry is written again.
+  // The error is a level from the voted entries, so it is seen while the
+  // gates are closed. A refresh stores the failing value in all three copies,
+  // and the error stays until the entry is written again.
   assign road_error_o = (road_corrupt != '0);
   assign road_read_o  = road_table[road_read_index_i];
 
