@@ -891,18 +891,46 @@ module tb_i2c;
     expect_reg(AddrStatus, 8'h00, "STATUS all cleared");
   endtask
 
-  // Upsets are deposited into the registers, so a write can repair them.
-  // Each field fails, raises the error once and ends it when written again.
-  task automatic upset_field(int unsigned addr);
+  // Field offsets in each copy of the guarded register, from SCRUB_INTERVAL
+  // at bit 0 up to ALARM_MASK, with the parity bits above them.
+  localparam int unsigned BitScrub     = 0;
+  localparam int unsigned BitCrc       = 8;
+  localparam int unsigned BitOrbit     = 24;
+  localparam int unsigned BitWindow    = BitOrbit + CrossingWidth;
+  localparam int unsigned BitMinHt     = BitWindow + 3;
+  localparam int unsigned BitMinHits   = BitMinHt + CountWidth;
+  localparam int unsigned BitAlarmMask = BitMinHits + CountWidth;
+
+  // Upsets are deposited into the first copies of the guarded register, so a
+  // write can repair them. The deposit follows an edge without a load or
+  // refresh, because the register checks that its copies agree right after
+  // one.
+  task automatic flip_guarded(int unsigned position, int copies);
+    do @(negedge clk); while (u_regfile.u_guarded.enable_i || u_regfile.u_guarded.refresh_i);
+    @(posedge clk);
+    #1;
+    for (int c = 0; c < copies; c++) begin
+      u_regfile.u_guarded.copy_q[c][position] = !u_regfile.u_guarded.copy_q[c][position];
+    end
     @(negedge clk);
+  endtask
+
+  function automatic bit guarded_copies_agree();
+    return (u_regfile.u_guarded.copy_q[0] == u_regfile.u_guarded.copy_q[1])
+        && (u_regfile.u_guarded.copy_q[1] == u_regfile.u_guarded.copy_q[2]);
+  endfunction
+
+  // With two copies each field fails, raises the error once and ends it when
+  // written again. One copy is outvoted.
+  task automatic upset_field(int unsigned addr, int copies = 2);
     unique case (addr)
-      AddrAlarmMask: u_regfile.guarded_q.alarm_mask[6] = !u_regfile.guarded_q.alarm_mask[6];
-      AddrMinHits:   u_regfile.guarded_q.min_hits[1] = !u_regfile.guarded_q.min_hits[1];
-      AddrMinHt:     u_regfile.guarded_q.min_ht[0] = !u_regfile.guarded_q.min_ht[0];
-      AddrWindow:    u_regfile.guarded_q.window[2] = !u_regfile.guarded_q.window[2];
-      AddrOrbitHi:   u_regfile.guarded_q.orbit_length[11] = !u_regfile.guarded_q.orbit_length[11];
-      AddrCrcHi:     u_regfile.guarded_q.crc_expected[9] = !u_regfile.guarded_q.crc_expected[9];
-      default:       u_regfile.guarded_q.scrub_interval[5] = !u_regfile.guarded_q.scrub_interval[5];
+      AddrAlarmMask: flip_guarded(BitAlarmMask + 6, copies);
+      AddrMinHits:   flip_guarded(BitMinHits + 1, copies);
+      AddrMinHt:     flip_guarded(BitMinHt + 0, copies);
+      AddrWindow:    flip_guarded(BitWindow + 2, copies);
+      AddrOrbitHi:   flip_guarded(BitOrbit + 11, copies);
+      AddrCrcHi:     flip_guarded(BitCrc + 9, copies);
+      default:       flip_guarded(BitScrub + 5, copies);
     endcase
   endtask
 
@@ -939,6 +967,21 @@ module tb_i2c;
     write_reg(AddrStatus, 8'hFF, 1'b1);
     model_status = '0;
     expect_config_error(1'b0, "before the upsets");
+
+    // one upset copy is outvoted and repaired by the refresh
+    foreach (fields[i]) begin
+      string what = $sformatf("upset of one copy of 0x%04h", fields[i]);
+      upset_field(fields[i], 1);
+      check(!guarded_copies_agree(), {what, ": copies agree after the upset"});
+      check_config(what);
+      expect_config_error(1'b0, what);
+      expect_reg(AddrStatus, model_status, {what, ": STATUS"});
+      check(!alarm, {what, ": alarm"});
+      repeat (RefreshPeriod + 2) @(negedge clk);
+      check(guarded_copies_agree(), {what, ": copies differ after a refresh"});
+      expect_config_error(1'b0, {what, ": refreshed"});
+    end
+    check_counters("one copy of each field upset");
 
     foreach (fields[i]) begin
       string what = $sformatf("upset of 0x%04h", fields[i]);
@@ -1025,8 +1068,13 @@ module tb_i2c;
       string what = $sformatf("ALARM_MASK bit %0d upset", b);
       write_reg(AddrAlarmMask, 8'hFF, 1'b1);
       model_config.alarm_mask = 8'hFF;
-      @(negedge clk);
-      u_regfile.guarded_q.alarm_mask[b] = !u_regfile.guarded_q.alarm_mask[b];
+      flip_guarded(BitAlarmMask + b, 1);
+      expect_config_error(1'b0, {what, " in one copy"});
+      check(!alarm, {what, " in one copy: alarm"});
+      repeat (RefreshPeriod + 2) @(negedge clk);
+      check(guarded_copies_agree(), {what, " in one copy: copies differ after a refresh"});
+
+      flip_guarded(BitAlarmMask + b, 2);
       expect_config_error(1'b1, what);
       @(negedge clk);
       count(AddrConfigParity, 1);
@@ -1066,7 +1114,7 @@ module tb_i2c;
 
   function automatic int unsigned quiet_gates_open();
     return int'(|counter_gate_open) + u_regfile.u_clock_gate_status.enable_q
-         + u_regfile.u_clock_gate_config.enable_q + u_regfile.u_clock_gate_stage.enable_q
+         + u_regfile.u_clock_gate_stage.enable_q
          + u_regfile.u_clock_gate_error.enable_q + u_regfile.u_clock_gate_access.enable_q
          + u_target.u_clock_gate_engine.enable_q + u_target.u_clock_gate_driver.enable_q
          + u_param_store.u_clock_gate_port.enable_q + u_param_store.u_clock_gate_crc.enable_q
@@ -1083,6 +1131,7 @@ module tb_i2c;
     int unsigned scrub_open = 0;
     int unsigned pulse_open = 0;
     int unsigned voted_open = 0;
+    int unsigned guarded_open = 0;
     int unsigned target_root_open = 0;
     int unsigned register_root_open = 0;
     int unsigned register_copy_open = 0;
@@ -1099,6 +1148,7 @@ module tb_i2c;
       scrub_open += u_param_store.u_clock_gate_scrub.enable_q;
       pulse_open += u_param_store.u_clock_gate_pulse.enable_q;
       voted_open += u_regfile.u_voted.g_copy[0].u_clock_gate.enable_q;
+      guarded_open += u_regfile.u_guarded.g_copy[2].u_clock_gate.enable_q;
       target_root_open += u_target.u_root_gate.enable_q;
       register_root_open += u_regfile.u_root_gate.enable_q;
       register_copy_open += u_regfile.g_copy_root[1].u_copy_root_gate.enable_q;
@@ -1115,6 +1165,9 @@ module tb_i2c;
     check(voted_open >= Cycles / RefreshPeriod - 1
           && voted_open <= Cycles / RefreshPeriod + 1, $sformatf(
           "idle: ENABLE and THRESHOLD copy gate open %0d of %0d cycles", voted_open, Cycles));
+    check(guarded_open == voted_open, $sformatf(
+          "idle: guarded configuration copy gate open %0d cycles, the voted one %0d", guarded_open,
+          voted_open));
 
     // roots: the target and the register file closed, the copy roots of the
     // register file open at the refresh, the store's roots at the scrub tick

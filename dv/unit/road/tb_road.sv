@@ -830,29 +830,47 @@ module tb_road;
   logic [1023:0] upset_value;
   int            upsets_done;
 
-  task automatic flip_road(int road, int bit_index);
+  // The same bit of an entry is flipped in the first copies of its TMR
+  // register, after a cycle without a load or refresh, because the register
+  // checks that its copies agree right after one. One copy is outvoted, so
+  // the models change only for two.
+`define LUL_FLIP_ENTRY(path)                                                     \
+  begin                                                                          \
+    do @(negedge clk); while (path.enable_i || path.refresh_i);                  \
+    @(posedge clk);                                                              \
+    #2;                                                                          \
+    upset_value = 1024'(path.copy_q);                                            \
+    for (int c = 0; c < copies; c++) begin                                       \
+      upset_value[c*$bits(lul_road_t)+bit_index] =                               \
+          !upset_value[c*$bits(lul_road_t)+bit_index];                           \
+    end                                                                          \
+    force path.copy_q = upset_value[$bits(path.copy_q)-1:0];                     \
+    #1 release path.copy_q;                                                      \
+    value = path.q_o;                                                            \
+  end
+
+  task automatic flip_road(int road, int bit_index, int copies);
     lul_road_t value;
     case (road)
-      8: value = u_builder.g_table[8].entry_q;
-      20: value = u_builder.g_table[20].entry_q;
+      8: `LUL_FLIP_ENTRY(u_builder.g_table[8].u_entry)
+      20: `LUL_FLIP_ENTRY(u_builder.g_table[20].u_entry)
       default: check(1'b0, $sformatf("flip_road: road %0d has no upset path", road));
     endcase
-    value[bit_index] = !value[bit_index];
-    upset_value = 1024'(value);
-    case (road)
-      8: begin
-        force u_builder.g_table[8].entry_q = upset_value[$bits(lul_road_t)-1:0];
-        #1 release u_builder.g_table[8].entry_q;
-      end
-      20: begin
-        force u_builder.g_table[20].entry_q = upset_value[$bits(lul_road_t)-1:0];
-        #1 release u_builder.g_table[20].entry_q;
-      end
-      default: ;
-    endcase
+    check((copies < 2) == (value == committed_table[road]),
+          $sformatf("flip_road: voted entry of road %0d wrong after %0d copies", road, copies));
     model_table[road]     = value;
     committed_table[road] = value;
   endtask
+
+  function automatic bit entry_copies_agree(int road);
+    case (road)
+      8: return (u_builder.g_table[8].u_entry.copy_q[0] == u_builder.g_table[8].u_entry.copy_q[1])
+             && (u_builder.g_table[8].u_entry.copy_q[1] == u_builder.g_table[8].u_entry.copy_q[2]);
+      20: return (u_builder.g_table[20].u_entry.copy_q[0] == u_builder.g_table[20].u_entry.copy_q[1])
+             && (u_builder.g_table[20].u_entry.copy_q[1] == u_builder.g_table[20].u_entry.copy_q[2]);
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // Flip bits of an event buffer. Its code word keeps the event in its low
   // bits, so bit positions are those of lul_event_t. A second bit of -1 makes
@@ -1112,12 +1130,29 @@ module tb_road;
     check((road_error_fall >= 0) && (road_error_fall - start <= 2),
           $sformatf("road error: fall %0d cycles after the rewrite", road_error_fall - start));
 
-    // an upset while the builder is idle, with its clock gate closed
+    // one upset copy while the builder is idle is outvoted and rewritten by
+    // the next refresh
+    step(20);
+    check(!builder_busy, "road copy upset: builder not idle");
+    road_error_rise = -1;
+    flip_road(8, 3, 1);
+    check(!entry_copies_agree(8), "road copy upset: copies agree after the upset");
+    baseline = seen_candidates;
+    send_queue.push_back(event_in);
+    wait_idle("road copy upset", 1'b1);
+    check(seen_candidates == baseline + 2, "road copy upset: roads 8 and 20 expected");
+    check(road_error_rise < 0, "road copy upset: road_error_o rose");
+    step(70);
+    check(entry_copies_agree(8), "road copy upset: copies differ after a refresh");
+    check(road_error_rise < 0, "road copy upset refreshed: road_error_o rose");
+
+    // the same bit upset in two copies while the builder is idle, with its
+    // clock gate closed
     step(20);
     check(!builder_busy, "road error upset: builder not idle");
     road_error_rise = -1;
+    flip_road(8, 3, 2);
     start = cycle;
-    flip_road(8, 3);
     step(3);
     check((road_error_rise >= 0) && (road_error_rise - start <= 2),
           $sformatf("road error upset: rise %0d cycles after the upset", road_error_rise - start));
@@ -1130,14 +1165,30 @@ module tb_road;
     wait_idle("road error upset repaired", 1'b1);
     check(!road_error, "road error upset repaired: road_error_o still high");
 
-    // an upset of road 20 while road 8 of the same event is written out
+    // one upset copy of road 20 while road 8 of the same event is written
+    // out leaves both words
+    baseline = seen_candidates;
+    road_error_rise = -1;
+    send_queue.push_back(event_in);
+    while (!(u_builder.write_q.active && (u_builder.write_q.road == 8) &&
+             (u_builder.write_q.word == 2))) begin
+      step(1);
+    end
+    flip_road(20, 12, 1);
+    wait_idle("road copy mid write-out", 1'b1);
+    check(seen_candidates == baseline + 2, "road copy mid write-out: roads 8 and 20 expected");
+    check(road_error_rise < 0, "road copy mid write-out: road_error_o rose");
+    step(70);
+    check(entry_copies_agree(20), "road copy mid write-out: copies differ after a refresh");
+
+    // two upset copies of road 20 while road 8 of the same event is written out
     crossing = int'(event_in.crossing);
     send_queue.push_back(event_in);
     while (!(u_builder.write_q.active && (u_builder.write_q.road == 8) &&
              (u_builder.write_q.word == 2))) begin
       step(1);
     end
-    flip_road(20, 12);
+    flip_road(20, 12, 2);
     removed = drop_expected(CrossingWidth'(crossing), 20);
     check(removed == RecordWords, $sformatf("road error: %0d words removed", removed));
     expected_candidates--;
