@@ -257,8 +257,8 @@ and none is refused or lost. The longest hold seen in the unit test was 1,006
 cycles.
 
 The buffer states, the valid bits, counters and selectors of every stage, the
-pass and pending masks, the sampled cuts and the sampled configuration error are
-held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register,
+pass and pending masks, the sampled cuts, the sampled configuration error and
+every road-table entry with its parity bit are held in ``lul_tmr_reg``. Each copy has its own clock gate inside the register,
 behind the copy root of its own copy, because a missed edge of a shared gate
 would drop a load in all three copies.
 
@@ -274,7 +274,7 @@ offered table write or reset. An upset of one wake flop therefore closes or open
 the root of one copy for one cycle, and that copy is outvoted until its next load
 or refresh.
 
-The road table, the event buffers and the pipeline data sit behind the coarse
+The event buffers and the pipeline data sit behind the coarse
 gate ``u_clock_gate``, which takes the data root. It opens on an offered event,
 an offered table write, an event buffer that is not free or a valid emit stage,
 which are inputs or voted state. A stage that is valid owns a buffer, and the
@@ -312,8 +312,10 @@ Crossing and mask bits     every write-out word, SECDED          single error co
 Hit in an event buffer     every write-out word, SECDED          single error corrected; double error: record
                                                                  parity wrong, road aborted with the input
                                                                  error in the sequencer
-Road-table entry           continuously, parity                  entry never matched, ``road_error_o`` high
-                                                                 until the entry is written again
+Road-table entry           continuously, TMR with the parity     one copy: outvoted, written back at the
+                           checked on the voted entry            refresh; same bit in two copies: entry
+                                                                 never matched, ``road_error_o`` high until
+                                                                 the entry is written again
 =========================  ====================================  ============================================
 
 A hit that arrives with a wrong parity is stored with it and discarded by the
@@ -329,9 +331,10 @@ lies in the crossing.
 
 A road-table entry that fails its parity is skipped by the compare, removed from
 the pass mask at the tally and not written out if it fails by the first word of
-its write-out. ``road_error_o`` is the OR of the entry checks, taken straight
-from the table flops, so it follows an upset at once, also while the
-clock gate is closed. ``road_parity_o`` pulses once for every event scanned
+its write-out. ``road_error_o`` is the OR of the checks of the voted entries,
+so it follows a failing vote at once, also while the clock gates are closed.
+The refresh writes a failing entry into all three copies, so the error stays
+until the entry is written again. ``road_parity_o`` pulses once for every event scanned
 while an entry fails.
 
 The per-road hit and high-threshold counters, the per-road shift registers, the
@@ -744,10 +747,11 @@ counters, because an upset of them only moves a tick or a refresh.
 The protection map is built as the architecture gives it. SECDED covers the
 FIFO entries and the waiting FIFO heads, the event buffers, the candidate
 headers, the parameter words and the output queue entries. Parity covers
-candidate records, the words the road builder sends, road-table entries and the
-configuration registers. The control
-state of every unit is held in ``lul_tmr_reg``, with the committed state, the
-slot headers and records, the bank pointer, ENABLE and THRESHOLD. Every step is
+candidate records and the words the road builder sends. The road-table entries
+and the parity-guarded configuration registers are held in ``lul_tmr_reg``
+together with their parity bits, and the parity is checked on the voted value.
+The control state of every unit is held in ``lul_tmr_reg``, with the committed
+state, the slot headers and records, the bank pointer, ENABLE and THRESHOLD. Every step is
 compared in full. The scrubber walks both parameter banks.
 
 Some registers carry no protection, because an upset there is rare and its effect
@@ -798,10 +802,15 @@ same stage, so a clear still meets the increments of its own cycle. Each of the
 56 counters has its own saturating adder. The high byte of a counter is latched
 with the counter's number when the low byte is read.
 
-CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg``, refreshed by the
-strobe. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB carry one
-even-parity bit each. A write stores the parity of its own field only, so a
-failing field keeps the error until it is written again. The configuration error
+CONTROL.ENABLE and THRESHOLD sit in one ``lul_tmr_reg`` (``u_voted``),
+refreshed by the strobe. ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and
+SCRUB carry one even-parity bit each and sit with these bits in a second
+``lul_tmr_reg`` (``u_guarded``), refreshed by the same strobe. The parity is
+checked on the voted value, so one upset copy is outvoted and written back at
+the refresh, and a field fails only when the same bit is upset in two copies
+within one refresh interval. A write stores the parity of its own field only,
+and the refresh stores the failing value in every copy, so a failing field
+keeps the error until it is written again. The configuration error
 is registered from the OR of the failing fields and the road builder's
 ``road_error`` level, and its rise is registered once more, so that CLEAR meets it
 like any other increment. The level goes to the road builder, which samples it at
@@ -823,9 +832,10 @@ opens for a request and the cycles that finish it, a status pulse coming in or
 held, a status level that differs from its register and a change of the
 configuration error. An increment pulse opens it in its own cycle and, held in
 the status register, in the next, in which it is counted, so no pulse is lost. The
-voted ENABLE and THRESHOLD copies take their clocks from the roots
+copies of ``u_voted`` and ``u_guarded`` take their clocks from the roots
 ``g_copy_root[k].u_copy_root_gate``, which open for any request and for the
-refresh. In idle only the root cells see every clock edge, and the copy roots
+refresh, and each copy has its own gate inside the register that opens on an
+accepted write of the register and on the refresh. In idle only the root cells see every clock edge, and the copy roots
 open for the refresh. The 56 counters share one gate per source
 unit rather than one each, to keep the number of gate cells clocked in idle
 small. The registers sit behind the clock gates of the following table and keep
@@ -840,7 +850,6 @@ Gate                             Registers                                Opened
                                  output, configuration)
 ``u_clock_gate_status``          registered status pulses                 a status pulse coming in or held, a level
                                                                           that differs from its register
-``u_clock_gate_config``          parity-guarded fields, parity bits       an accepted write of a guarded field
 ``u_clock_gate_stage``           staged ORBIT, CRC and road bytes         an accepted write of a staged byte
 ``u_clock_gate_error``           configuration error, its rise, STATUS    a change of the error, its rise, a STATUS bit
                                                                           set or a STATUS write

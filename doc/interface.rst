@@ -279,7 +279,11 @@ sampled when an event's scan starts. A road-table entry written while an event i
 scanned or written out takes effect from the next event, so the words of an event
 are always built from the entries its scan used.
 
-Every road-table entry carries a parity bit. An entry whose parity fails is never
+Every road-table entry is held in three copies together with its parity bit, and
+the parity is checked on the voted entry. An upset of one copy is outvoted, changes
+no word and raises nothing, and the next refresh strobe (section 6.4) writes the
+voted entry back into that copy. When the same bit is upset in two copies within
+one refresh interval, the voted entry fails its parity. Such an entry is never
 matched, raises the configuration error of section 7 within two cycles and keeps
 it until the entry is written again.
 
@@ -413,14 +417,20 @@ delivers outside that schedule, such as its last result repeated after an upset
 of a valid flop, starts no compare. It is ignored, counted in no register and
 never aborts a road.
 
-The configuration error is raised while a road-table entry or one of the
-configuration registers ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB
-fails its parity check, and it ends when every failing register has been written
-again. A staged field is written again when its last byte commits it. A word has
-config_error set when the error was raised at the start of its event's scan or is
-raised when the word is queued. Each rise of the error
-counts CONFIG_PARITY and sets STATUS.CONFIG_ERROR. CONTROL.ENABLE and THRESHOLD are
-held in three copies and voted, so one upset of them is masked and raises nothing.
+CONTROL.ENABLE and THRESHOLD are held in three copies and voted. The configuration
+registers ALARM_MASK, MIN_HITS, MIN_HT, WINDOW, ORBIT, CRC and SCRUB are held in
+three copies together with a parity bit each, and their parity is checked on the
+voted value. One upset of any of these registers or of a road-table entry is
+therefore masked, raises nothing and is written back by the next refresh strobe.
+
+The configuration error is raised while the voted value of a road-table entry or
+of one of the parity-checked configuration registers fails its parity check. This
+takes an upset of the same bit in two copies within one refresh interval. The
+refresh then writes the failing value into every copy, and the error ends when
+every failing register has been written again. A staged field is written again
+when its last byte commits it. A word has config_error set when the error was
+raised at the start of its event's scan or is raised when the word is queued. Each
+rise of the error counts CONFIG_PARITY and sets STATUS.CONFIG_ERROR.
 
 A road whose candidate header has a double-bit error (section 4.5) or one of
 whose records fails its parity check is aborted with input_error set. A double-bit parameter error aborts the road at once, without a
@@ -582,8 +592,9 @@ Bit    Name                Set by
 A bit that is set in the cycle in which a one is written to it stays set. Because
 CONFIG_ERROR is set by the rise of the error, it can be cleared while the error is
 still raised, and it is set again only by the next rise. ``alarm_o`` is the OR of
-STATUS bits whose ALARM_MASK bit is zero. While ALARM_MASK fails its parity check
-a mask of zero is used, so an upset of the mask cannot hide the error it raises.
+STATUS bits whose ALARM_MASK bit is zero. While the voted ALARM_MASK fails its
+parity check a mask of zero is used, so an upset of the mask in two copies cannot
+hide the error it raises. An upset of one copy of the mask is outvoted.
 
 9. Reset
 ========

@@ -129,8 +129,10 @@ Test                             Checks
 ``upset_queue``                  a candidate header, one bit corrected, and two header bits or a
                                  record bit aborting the road
 ``upset_output_queue``           a queued decision word
-``config_parity_road``           a road-table entry failing its parity
-``config_parity_register``       a configuration register failing its parity
+``config_parity_road``           a road-table entry upset in one copy, outvoted, and in two copies,
+                                 failing its parity
+``config_parity_register``       a configuration register upset in one copy, outvoted, and in two
+                                 copies, failing its parity
 ``lapped_crossings``             crossings closed without an event
 ``gate_latch_upset``             clock-gate latches flipped while the clock is high
 ``builder_root_upset``           data and copy roots of the road builder and the pool flipped while
@@ -165,8 +167,10 @@ in the following table.
 ===============================  ======================================================================
 Test                             Checks
 ===============================  ======================================================================
-``min_hits_upset``               roads of one and three layers give words with config_error while an
-                                 upset MIN_HITS of zero fails its parity, and none once it is written
+``min_hits_upset``               one upset copy of MIN_HITS is outvoted and flags nothing, roads of
+                                 one and three layers give words with config_error while MIN_HITS
+                                 upset to zero in two copies fails its parity, and none once it is
+                                 written
 ===============================  ======================================================================
 
 1.2 Unit tests

@@ -28,7 +28,8 @@ the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
   included and written back when corrected, with drop counters per layer and per reason and a loss flag in the
   next decision word. Crossings that fall an orbit behind are closed without an
   event and counted.
-- Road table with staged whole-entry writes and parity, two SECDED-protected
+- Road table with staged whole-entry writes, held in three copies with the parity
+  checked on the voted entry, two SECDED-protected
   event buffers corrected at the read, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and
   minimum-HT cuts.
 - 16-entry candidate pool with SECDED-protected headers corrected at the head, busy bits, an ordered
