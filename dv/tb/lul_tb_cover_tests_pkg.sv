@@ -49,9 +49,11 @@ package lul_tb_cover_tests_pkg;
   // min_hits_upset
   // ==========================================================================
 
-  // An upset clears MIN_HITS (8 to 0). While its parity fails, max(MIN_HITS, 1)
-  // is one layer, so short roads give words, each with config_error. Written
-  // again, MIN_HITS is 8 and a short road gives no word.
+  // An upset of bit 3 in one copy of MIN_HITS = 8 is outvoted, so a short road
+  // gives no word and nothing is flagged. In two copies it clears MIN_HITS
+  // (8 to 0). While its parity fails, max(MIN_HITS, 1) is one layer, so short
+  // roads give words, each with config_error. Written again, MIN_HITS is 8
+  // and a short road gives no word.
   class test_min_hits_upset extends lul_fault_test;
     function new(lul_env env);
       super.new(env);
@@ -77,10 +79,28 @@ package lul_tb_cover_tests_pkg;
       start_up();
       one_road(road_a);
 
+      // one copy is outvoted
+      fast_refresh(1'b1);
+      upset_one_copy(FtConfig, MinHitsBit, "MIN_HITS upset of one copy");
+      env.read_reg(RegMinHits, value);
+      lul_log::check(value == 8'd8, $sformatf(
+                     "MIN_HITS reads %0d after an upset of one copy, expected 8", value));
+      first = env.sb.words.size();
+      send_road(road_a, 3, 3, 0, at);
+      env.drain(3000);
+      lul_log::check(env.sb.words.size() == first, $sformatf(
+                     "%0d words for a 3-layer road with one copy of MIN_HITS upset",
+                     env.sb.words.size() - first));
+      one_road(road_b);
+      check_status_bit(StConfigError, 1'b0, "CONFIG_ERROR");
+      env.read_counter(RegConfigParity, rises);
+      lul_log::check(rises == 0, $sformatf("CONFIG_PARITY %0d after one copy, expected 0", rises));
+      expect_refreshed("MIN_HITS, one copy");
+      fast_refresh(1'b0);
+
+      // two copies give MIN_HITS = 0 with a parity error
       env.sb.config_state = 2;
-      arm(0, FtConfig, FmNow, 0, 0, MinHitsBit);
-      wait_applied(0, 4, "MIN_HITS upset");
-      disarm(0);
+      upset_copies(FtConfig, MinHitsBit, 2, "MIN_HITS upset");
       use_min_hits(0);
       env.wait_cycles(8);
       env.sb.config_state = 1;

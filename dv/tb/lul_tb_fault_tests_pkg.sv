@@ -66,6 +66,39 @@ package lul_tb_fault_tests_pkg;
       lul_log::check(applied(ch) > 0, $sformatf("%s: upset not applied in %0d cycles", what, cycles));
     endtask
 
+    // The same bit is upset in the first copies of a TMR register at one
+    // falling edge, one channel per copy.
+    task automatic upset_copies(lul_fault_target_e target, int bit_a, int copies, string what);
+      for (int c = 0; c < copies; c++) arm(c, target, FmNow, c, 0, bit_a);
+      for (int c = 0; c < copies; c++) wait_applied(c, 4, what);
+      for (int c = 0; c < copies; c++) disarm(c);
+    endtask
+
+    // With SCRUB = 1 the refresh strobe comes every RefreshTicks cycles.
+    task automatic fast_refresh(bit on);
+      env.write_reg(RegScrub, on ? 8'd1 : 8'(ResetScrub));
+      env.wait_cycles(8);
+    endtask
+
+    // One copy is upset early in a refresh period of SCRUB = 1 and must be
+    // seen apart until the next strobe, which must rewrite it. The words in
+    // between are checked by the caller.
+    localparam int CopyUpsetPhase = 16;
+    longint copy_upset_cycle;
+
+    task automatic upset_one_copy(lul_fault_target_e target, int bit_a, string what);
+      arm(0, target, FmRefresh, 0, 0, bit_a, -1, 0, -1, -1, -1, CopyUpsetPhase);
+      wait_applied(0, RefreshTicks + 20, what);
+      disarm(0);
+      copy_upset_cycle = env.cycle;
+      lul_log::check(env.vif.tmr_differ === 1'b1, {what, ": upset copy not seen"});
+    endtask
+
+    task automatic expect_refreshed(string what);
+      env.wait_until(copy_upset_cycle + RefreshTicks + 8);
+      lul_log::check(env.vif.tmr_differ === 1'b0, {what, ": upset copy not rewritten by the refresh"});
+    endtask
+
     // ------------------------------------------------------------------------
     // Counters and words
     // ------------------------------------------------------------------------
@@ -912,8 +945,10 @@ package lul_tb_fault_tests_pkg;
   // config_parity_road, config_parity_register
   // ==========================================================================
 
-  // A parity error in a road-table entry or a configuration register raises
-  // config_error in every word until the register is written again
+  // One upset copy of a road-table entry or a configuration register is
+  // outvoted: the words are the model's without a flag, and the refresh
+  // rewrites the copy. The same bit upset in two copies fails the parity and
+  // raises config_error in every word until the register is written again.
   class test_config_parity extends lul_fault_test;
     bit road_entry;
 
@@ -928,11 +963,24 @@ package lul_tb_fault_tests_pkg;
       start_up();
       env.write_road(FaultRoad, 120, 4, 2, 1'b1);
       one_road(FaultRoad);
+
+      // one copy
+      fast_refresh(1'b1);
+      if (road_entry) upset_one_copy(FtRoadEntry, 3, "road entry upset of one copy");
+      else upset_one_copy(FtConfig, 2, "configuration upset of one copy");
+      one_road(FaultRoad);
+      one_road(road_b);
+      lul_log::check(env.vif.alarm === 1'b0, "alarm_o high after an upset of one copy");
+      check_status_bit(StConfigError, 1'b0, "CONFIG_ERROR");
+      env.read_counter(RegConfigParity, rises);
+      lul_log::check(rises == 0, $sformatf("CONFIG_PARITY %0d after one copy, expected 0", rises));
+      expect_refreshed("one copy");
+      fast_refresh(1'b0);
+
+      // two copies
       env.sb.config_state = 2;
-      if (road_entry) arm(0, FtRoadEntry, FmNow, 0, 0, 3);
-      else arm(0, FtConfig, FmNow, 0, 0, 2);
-      wait_applied(0, 4, "configuration upset");
-      disarm(0);
+      if (road_entry) upset_copies(FtRoadEntry, 3, 2, "road entry upset");
+      else upset_copies(FtConfig, 2, 2, "configuration upset");
       env.wait_cycles(8);
       env.sb.config_state = 1;
       lul_log::check(env.vif.alarm === 1'b1, "alarm_o low after a configuration parity error");

@@ -135,14 +135,17 @@ package lul_tb_load_tests_pkg;
       item("expected CRC", f.crc_expected, b.crc_expected, items, differ);
       item("CRC of the check", f.crc, b.crc, items, differ);
       item("double error of the check", f.check_double, b.check_double, items, differ);
-      item("CRC register", f.reg_crc, b.reg_crc, items, differ);
-      item("CRC register parity", f.reg_crc_parity, b.reg_crc_parity, items, differ);
+      for (int c = 0; c < 3; c++) begin
+        item($sformatf("CRC register copy %0d", c), f.reg_crc[c], b.reg_crc[c], items, differ);
+        item($sformatf("CRC register parity copy %0d", c), f.reg_crc_parity[c],
+             b.reg_crc_parity[c], items, differ);
+      end
       item("CRC register staged byte", f.reg_crc_stage, b.reg_crc_stage, items, differ);
       item("STATUS", f.status, b.status, items, differ);
       foreach (f.counter[i])
         item($sformatf("counter %0d", i), f.counter[i], b.counter[i], items, differ);
-      foreach (f.road[r])
-        item($sformatf("road entry %0d", r), f.road[r], b.road[r], items, differ);
+      foreach (f.road[r, c])
+        item($sformatf("road entry %0d copy %0d", r, c), f.road[r][c], b.road[r][c], items, differ);
       lul_log::note($sformatf("%0d items compared, %0d differ", items, differ));
     endfunction
 

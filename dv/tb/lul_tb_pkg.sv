@@ -925,12 +925,12 @@ package lul_tb_pkg;
     logic [15:0]         crc_expected;      // parameter store, taken at the reload
     logic [15:0]         crc;               // parameter store, CRC of the last check
     logic                check_double;
-    logic [15:0]         reg_crc;           // register file, CRC_HI and CRC_LO
-    logic                reg_crc_parity;
+    logic [15:0]         reg_crc     [3];   // register file, CRC_HI and CRC_LO
+    logic                reg_crc_parity[3];
     logic [7:0]          reg_crc_stage;
     logic [7:0]          status;
     logic [15:0]         counter     [LoadCounters];
-    lul_road_t           road        [Roads];
+    lul_road_t           road        [Roads][3];
   } lul_load_state_t;
 
   // The hooks are given by tb_faults, which a gate-level run leaves out, so

@@ -56,10 +56,8 @@ package lul_tb_review_tests_pkg;
                      address, positions.size(), from, to, width));
     endtask
 
-    task automatic flip_config(int position);
-      arm(0, FtConfig, FmNow, 0, 0, position);
-      wait_applied(0, 4, "configuration upset");
-      disarm(0);
+    task automatic flip_config(int position, int copies = 2);
+      upset_copies(FtConfig, position, copies, "configuration upset");
     endtask
 
     // ------------------------------------------------------------------------
@@ -347,21 +345,37 @@ package lul_tb_review_tests_pkg;
   // config_upset_alarm (TR-5)
   // ==========================================================================
 
-  // Each bit of ALARM_MASK = 0x00 is flipped. The mask then fails its parity,
-  // a mask of zero is used, and alarm_o rises with STATUS.CONFIG_ERROR even
-  // when the upset bit is bit 5.
+  // Each bit of ALARM_MASK = 0x00 is flipped in one copy, which is outvoted
+  // and leaves alarm_o low, and then in two copies. The mask then fails its
+  // parity, a mask of zero is used, and alarm_o rises with
+  // STATUS.CONFIG_ERROR even when the upset bit is bit 5.
   class test_config_upset_alarm extends lul_review_test;
     function new(lul_env env);
       super.new(env);
     endfunction
 
     task automatic body();
-      int position[$];
+      int          position[$];
+      int unsigned rises;
       start_up();
       field_bits(RegAlarmMask, 8'h00, 8'hFF, 8, position);
       env.set_alarm_mask(8'h00);
       clear_status();
       expect_alarm_now(1'b0, "before the upsets");
+
+      fast_refresh(1'b1);
+      foreach (position[b]) begin
+        string what = $sformatf("ALARM_MASK bit %0d in one copy", b);
+        upset_one_copy(FtConfig, position[b], what);
+        expect_alarm_now(1'b0, what);
+        one_road();
+        check_status_bit(StConfigError, 1'b0, "CONFIG_ERROR");
+        expect_refreshed(what);
+      end
+      fast_refresh(1'b0);
+      env.read_counter(RegConfigParity, rises);
+      lul_log::check(rises == 0, $sformatf("CONFIG_PARITY %0d after the copy upsets, expected 0",
+                                           rises));
 
       foreach (position[b]) begin
         env.sb.config_state = 2;
@@ -676,11 +690,12 @@ package lul_tb_review_tests_pkg;
   // config_upset_in_flight (TR-11)
   // ==========================================================================
 
-  // With the port stalled, an event is scanned while MIN_HITS or MIN_HT
-  // holds an upset value, and the register is written again before the
-  // words of that event are queued. Those words must carry config_error.
-  // Events scanned before the upset and after the rewrite give the words of
-  // the written value.
+  // With the port stalled, an event is scanned while one copy of MIN_HITS
+  // holds an upset value, which is outvoted, so its words carry no flag. Then
+  // an event is scanned while MIN_HITS or MIN_HT holds an upset value in two
+  // copies, and the register is written again before the words of that event
+  // are queued. Those words must carry config_error. Events scanned before
+  // the upset and after the rewrite give the words of the written value.
   class test_config_upset_in_flight extends lul_review_test;
     localparam int QueueFill = 6;
 
@@ -755,8 +770,9 @@ package lul_tb_review_tests_pkg;
     endtask
 
     task automatic body();
-      int min_hits_bits[$];
-      int min_ht_bits  [$];
+      int          min_hits_bits[$];
+      int          min_ht_bits  [$];
+      int unsigned rises;
       start_up();
       field_bits(RegMinHits, 8'd31, 8'd32, CountWidth, min_hits_bits);
       field_bits(RegMinHt, 8'd31, 8'd32, CountWidth, min_ht_bits);
@@ -764,6 +780,19 @@ package lul_tb_review_tests_pkg;
       env.write_reg(RegMinHt, 8'd0);
       env.wait_cycles(40);
       env.sb.config_state = 0;
+
+      // one upset copy is outvoted, the words in flight keep no flag
+      fast_refresh(1'b1);
+      env.ready_percent = 0;
+      for (int i = 0; i < QueueFill; i++) one_event(road_a, 32);
+      upset_one_copy(FtConfig, min_hits_bits[3], "MIN_HITS 8 to 0 in one copy");
+      event_pair();
+      env.ready_percent = 100;
+      env.drain(3000);
+      expect_refreshed("MIN_HITS in one copy");
+      fast_refresh(1'b0);
+      env.read_counter(RegConfigParity, rises);
+      lul_log::check(rises == 0, $sformatf("CONFIG_PARITY %0d after one copy, expected 0", rises));
 
       upset_case("MIN_HITS 8 to 0", min_hits_bits[3], 0, 0, RegMinHits, 8'd8);
       upset_case("MIN_HT 0 to 2", min_ht_bits[1], 8, 2, RegMinHt, 8'd0);

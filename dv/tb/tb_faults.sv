@@ -25,8 +25,8 @@
 `define LUL_HEADER      `LUL_DUT.u_candidate_queue.header_q
 `define LUL_RECORDS     `LUL_DUT.u_candidate_queue.u_records.g_flops.memory_q
 `define LUL_OUT_QUEUE   `LUL_DUT.u_output
-`define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].entry_q
-`define LUL_CONFIG      `LUL_DUT.u_regfile.guarded_q
+`define LUL_ROAD_ENTRY  `LUL_DUT.u_road_builder.g_table[7].u_entry
+`define LUL_CONFIG      `LUL_DUT.u_regfile.u_guarded
 `define LUL_REFRESH     `LUL_DUT.refresh_tick_q
 `define LUL_SCRUB_TIMER `LUL_DUT.scrub_timer_q
 `define LUL_SCRUB       `LUL_DUT.config_q.scrub_interval
@@ -123,8 +123,8 @@ module tb_faults
       FtHeader:    return vector_t'(`LUL_HEADER[index]);
       FtRecord:    return vector_t'(`LUL_RECORDS[index]);
       FtOutQueue:  return vector_t'(`LUL_OUT_QUEUE.storage_q[index]);
-      FtRoadEntry: return vector_t'(`LUL_ROAD_ENTRY);
-      FtConfig:    return vector_t'(`LUL_CONFIG);
+      FtRoadEntry: return vector_t'(`LUL_ROAD_ENTRY.copy_q[copy]);
+      FtConfig:    return vector_t'(`LUL_CONFIG.copy_q[copy]);
       FtHeadFlags: return vector_t'(`LUL_HEAD_FLAGS[copy]);
       FtBuilderBusy: return vector_t'(`LUL_ROAD_BUSY[copy]);
 `ifdef LUL_ENDCAP
@@ -192,8 +192,8 @@ module tb_faults
       FtHeader:    `LUL_HEADER[index] = value[$bits(`LUL_HEADER[0])-1:0];
       FtRecord:    `LUL_RECORDS[index] = value[$bits(lul_record_word_t)-1:0];
       FtOutQueue:  `LUL_OUT_QUEUE.storage_q[index] = value[$bits(`LUL_OUT_QUEUE.storage_q[0])-1:0];
-      FtRoadEntry: `LUL_ROAD_ENTRY = value[$bits(lul_road_t)-1:0];
-      FtConfig:    `LUL_CONFIG = value[$bits(`LUL_CONFIG)-1:0];
+      FtRoadEntry: `LUL_ROAD_ENTRY.copy_q[copy] = value[$bits(lul_road_t)-1:0];
+      FtConfig:    `LUL_CONFIG.copy_q[copy] = value[$bits(`LUL_CONFIG.copy_q[0])-1:0];
       FtHeadFlags: `LUL_HEAD_FLAGS[copy] = value[$bits(`LUL_HEAD_FLAGS[0])-1:0];
       FtBuilderBusy: `LUL_ROAD_BUSY[copy] = value[$bits(`LUL_ROAD_BUSY[0])-1:0];
 `ifdef LUL_ENDCAP
@@ -306,9 +306,10 @@ module tb_faults
 
   // The copies of a TMR register are checked to agree in the cycle after a
   // load, which an upset right after a load breaks. The builder's buffer
-  // states, the head flags and the crossing counter load in most cycles, so
-  // that check is switched off in the upset register until two edges have
-  // passed.
+  // states, the head flags and the crossing counter load in most cycles, and
+  // a road entry or the guarded configuration may be upset right after a
+  // refresh, so that check is switched off in the upset register until two
+  // edges have passed.
   int quiet_cycles = 0;
   int flags_quiet = 0;
 
@@ -331,6 +332,8 @@ module tb_faults
         $asserton(0, `LUL_DUT.u_road_builder.u_buffers);
         $asserton(0, `LUL_LAYER.u_head_flags);
         $asserton(0, `LUL_DUT.u_ingest.u_counter);
+        $asserton(0, `LUL_ROAD_ENTRY);
+        $asserton(0, `LUL_CONFIG);
         $asserton(0, `LUL_LATE0);
 `ifndef LUL_ENDCAP
         $asserton(0, `LUL_LATE1);
@@ -352,6 +355,14 @@ module tb_faults
     end
     if (target == FtCounter) begin
       $assertoff(0, `LUL_DUT.u_ingest.u_counter);
+      quiet_cycles = 3;
+    end
+    if (target == FtRoadEntry) begin
+      $assertoff(0, `LUL_ROAD_ENTRY);
+      quiet_cycles = 3;
+    end
+    if (target == FtConfig) begin
+      $assertoff(0, `LUL_CONFIG);
       quiet_cycles = 3;
     end
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
@@ -432,7 +443,7 @@ module tb_faults
   // copies of the TMR register named by channel 0 disagree
   function automatic logic tmr_differ(int target, int index);
     if (!(target inside {FtCommittedH, FtCommittedC, FtSlotRoad, FtSlotRecords, FtSlotControl,
-                         FtCounter, FtBusy, FtHeadFlags, FtBuilderBusy}))
+                         FtCounter, FtBusy, FtHeadFlags, FtBuilderBusy, FtRoadEntry, FtConfig}))
       return 1'bx;
     return peek(target, 0, index) != peek(target, 1, index) ||
         peek(target, 0, index) != peek(target, 2, index);
@@ -687,9 +698,9 @@ module tb_faults
     cycle++;
     vif.hook_cycle    <= cycle;
     vif.refresh_phase <= refresh_phase();
-    vif.config_view   <= vector_t'(`LUL_CONFIG);
-    if (`LUL_ROAD_ENTRY !== vif.road_entry) begin
-      vif.road_entry        <= `LUL_ROAD_ENTRY;
+    vif.config_view   <= vector_t'(`LUL_CONFIG.q_o);
+    if (`LUL_ROAD_ENTRY.q_o !== vif.road_entry) begin
+      vif.road_entry        <= `LUL_ROAD_ENTRY.q_o;
       vif.road_entry_change <= cycle;
     end
     if (vector_t'(`LUL_BANK[vif.watch_bank][vif.watch_word]) !== watched) begin
@@ -1357,9 +1368,9 @@ module tb_faults
   // The environment's back door (lul_tb_pkg::lul_backdoor) deposits what a
   // front-door load, its passing check and the road writes leave: the code
   // words of the loaded bank, the expected and computed CRC, the check state
-  // and the bank pointer (all three TMR copies), the CRC field of the
-  // register file with its parity and staged byte, and each road entry with
-  // its parity and the register file's staged bytes. The handshake registers
+  // and the bank pointer, the CRC field of the register file with its parity
+  // and staged byte, and each road entry with its parity and the register
+  // file's staged bytes. TMR registers get all three copies. The handshake registers
   // of the word port, the host byte access and the I2C target are left, since
   // the next access writes them before they are read. A gate-level netlist
   // has none of these names, so the section is left out there and the
@@ -1368,17 +1379,22 @@ module tb_faults
 `define LUL_BACKDOOR_STORE  `LUL_DUT.u_param_store
 `define LUL_BACKDOOR_REGS   `LUL_DUT.u_regfile
 `define LUL_BACKDOOR_TABLE  `LUL_DUT.u_road_builder.g_table
-`define LUL_BACKDOOR_ROAD(r) r: `LUL_BACKDOOR_TABLE[r].entry_q = entry;
+`define LUL_BACKDOOR_ROAD(r) r: for (int c = 0; c < 3; c++) `LUL_BACKDOOR_TABLE[r].u_entry.copy_q[c] = entry;
 
-  localparam int BackdoorFieldCrc = 5;  // FieldCrc of lul_regfile's field mask
+  // CRC_EXPECTED above the 8 bits of SCRUB_INTERVAL in each copy of the
+  // guarded configuration, and its parity bit FieldCrc above the fields
+  localparam int BackdoorCrcBit   = 8;
+  localparam int BackdoorFieldCrc = 5;
 
   // generate indices must be constants, so the road table and the counters
   // are read through one view per entry and written by one case item each
-  lul_road_t   backdoor_road   [Roads];
+  lul_road_t   backdoor_road   [Roads][3];
   logic [15:0] backdoor_counter[LoadCounters];
 
   for (genvar r = 0; r < Roads; r++) begin : g_backdoor_road
-    assign backdoor_road[r] = `LUL_BACKDOOR_TABLE[r].entry_q;
+    for (genvar c = 0; c < 3; c++) begin : g_copy
+      assign backdoor_road[r][c] = `LUL_BACKDOOR_TABLE[r].u_entry.copy_q[c];
+    end
   end
 
   for (genvar i = 0; i < LoadCounters; i++) begin : g_backdoor_counter
@@ -1410,8 +1426,10 @@ module tb_faults
       `LUL_BACKDOOR_STORE.u_check_state.copy_q[c] = {2'b00, WordAddrWidth'(BankWords)};
       `LUL_BACKDOOR_STORE.u_bank_state.copy_q[c]  = {1'b1, bank};
     end
-    `LUL_BACKDOOR_REGS.guarded_q.crc_expected = crc;
-    `LUL_BACKDOOR_REGS.parity_q[BackdoorFieldCrc] = ^crc;
+    for (int c = 0; c < 3; c++) begin
+      `LUL_BACKDOOR_REGS.u_guarded.copy_q[c][BackdoorCrcBit+:16] = crc;
+      `LUL_BACKDOOR_REGS.u_guarded.copy_q[c][$bits(`LUL_BACKDOOR_REGS.guarded_q)+BackdoorFieldCrc] = ^crc;
+    end
     `LUL_BACKDOOR_REGS.crc_stage_q = crc[7:0];
   endfunction
 
@@ -1461,12 +1479,15 @@ module tb_faults
     state.crc_expected   = `LUL_BACKDOOR_STORE.crc_expected_q;
     state.crc            = `LUL_BACKDOOR_STORE.crc_q;
     state.check_double   = `LUL_BACKDOOR_STORE.check_double_q;
-    state.reg_crc        = `LUL_BACKDOOR_REGS.guarded_q.crc_expected;
-    state.reg_crc_parity = `LUL_BACKDOOR_REGS.parity_q[BackdoorFieldCrc];
+    for (int c = 0; c < 3; c++) begin
+      state.reg_crc[c] = `LUL_BACKDOOR_REGS.u_guarded.copy_q[c][BackdoorCrcBit+:16];
+      state.reg_crc_parity[c] =
+          `LUL_BACKDOOR_REGS.u_guarded.copy_q[c][$bits(`LUL_BACKDOOR_REGS.guarded_q)+BackdoorFieldCrc];
+    end
     state.reg_crc_stage  = `LUL_BACKDOOR_REGS.crc_stage_q;
     state.status         = `LUL_BACKDOOR_REGS.status_q;
     foreach (state.counter[i]) state.counter[i] = backdoor_counter[i];
-    foreach (state.road[r]) state.road[r] = backdoor_road[r];
+    foreach (state.road[r, c]) state.road[r][c] = backdoor_road[r][c];
   endfunction
 
   class backdoor_hooks extends lul_backdoor;
