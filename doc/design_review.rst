@@ -231,3 +231,46 @@ The reviewer also noted that every legal SCRUB value sweeps both banks within
 0.37 ms, and that longer scrub and refresh intervals widen the window for a
 second upset without changing the outcome of a single upset. The interface
 specification states both intervals and the reasoning.
+
+5. Review of the protection change
+==================================
+
+The change that forms the decision once in the head verdict, triplicates the
+road table and the guarded configuration fields, and adds lost-edge witnesses
+to the road builder, the candidate pool and the output queue (architecture,
+sections 2.2, 2.3, 3.5 and 4) was reviewed by one reviewer who had the
+requirements, the architecture and interface descriptions and the change. The
+findings are given in the following table.
+
+=======  ==============================================================  ========  ===============================================================  ==============================================
+Id       Failing case                                                    Severity  Fix                                                              Covering test or run
+=======  ==============================================================  ========  ===============================================================  ==============================================
+PC-1     The pool's witness sits on the data root, but the headers take  high      open                                                             ``leaf_gate_upset`` (header gate held closed
+         the gate ``u_clock_gate_header`` behind it. Its latch loses the                                                                            at the first acceptance of three roads, both
+         edge of an acceptance, and the entry keeps the header of its                                                                               builds)
+         last candidate with a valid code. The road runs under that old
+         crossing and road, so a word of an earlier candidate leaves a
+         second time without a flag and the candidate's own word is
+         lost without the loss flag.
+PC-2     The record RAM takes the gate ``u_clock_gate_records`` behind   high      open                                                             ``leaf_gate_upset`` (records gate held closed
+         the same root. A lost edge of a word write leaves the record                                                                               at the first word write, barrel build)
+         word of an earlier candidate with good parity, and the road's
+         score changes without a flag (barrel, score 201 for 183).
+PC-3     Every output entry has its gate ``u_clock_gate_entry`` behind   high      open                                                             ``leaf_gate_upset`` (entry gate at the write
+         the data root, which the witness does not see. A lost edge of                                                                              pointer held closed at a push, both builds)
+         a push leaves the entry's word of an earlier lap, which has a
+         valid code. That word is sent twice without a flag, and the
+         pushed word is lost without the loss flag.
+PC-4     The output witness is a single flop. An upset of it while a     medium    open                                                             ``output_witness_upset`` (witness flipped
+         word waits at the port with ``decision_ready_i`` low raises                                                                                while one word waits at a stalled port, both
+         ``push_lost`` and ``head_repair``, so ``decision_valid_o``                                                                                 builds)
+         drops for one cycle before the word is taken. This breaks the
+         valid/ready rule of the decision port (interface, section 2).
+=======  ==============================================================  ========  ===============================================================  ==============================================
+
+No fault was found in the single decision of the head verdict, for a THRESHOLD
+write in any cycle of a head, in its third pass or in the verdict cycle. No
+fault was found in the triplicated road table and guarded fields for one upset
+of a copy, a write in a refresh cycle or a write of another field after an
+upset. The road builder's witness sees its coarse gate and root together, and
+no case was found there in which a lost edge leaves a road unflagged.

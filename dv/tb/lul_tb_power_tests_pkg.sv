@@ -841,6 +841,83 @@ package lul_tb_power_tests_pkg;
   endclass
 
   // ==========================================================================
+  // leaf_gate_upset
+  // ==========================================================================
+
+  // A lost edge of a leaf gate behind a data root, under the same traffic as
+  // root_gate_upset: the pool's header gate at an acceptance, its records
+  // gate at a word write, and the output entry gate at a push. Each road must
+  // end with the model's word or a flagged one.
+  class test_leaf_gate_upset extends test_root_gate_upset;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      start_up();
+      env.write_road(road_full, 128, -8, 1, 1'b1);
+      set_scrub(TestScrub);
+      for (int i = 0; i < 4; i++) one_road((i % 2) ? road_b : road_full);
+
+      env.align_exact = 1'b0;
+      foreach (FaultNames[i]) env.expect_count(FaultNames[i], 0, 16'hFFFF);
+      traffic_case(RootCandidatePool, 240, RootLostEdge, 3000, 1'b1);
+      traffic_case(RootCandidatePool, 241, RootLostEdge, 3000, 1'b1);
+      traffic_case(RootOutput, 240, RootLostEdge, 3000, 1'b1);
+      if (hooks_missing) lul_log::error("leaf-gate hooks found no gate");
+      lul_log::note($sformatf("%0d leaf-gate upsets applied", applied_total));
+      for (int i = 0; i < 4; i++) one_road((i % 2) ? road_b : road_a);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // output_witness_upset
+  // ==========================================================================
+
+  // The output queue's witness flop is flipped while one word waits at the
+  // port with decision_ready_i low. The word must stay valid and unchanged
+  // until it is taken.
+  class test_output_witness_upset extends test_root_gate_upset;
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    task automatic body();
+      int first;
+      int crossing;
+      start_up();
+      env.write_road(road_full, 128, -8, 1, 1'b1);
+      set_scrub(TestScrub);
+      one_road(road_full);
+
+      first = env.sb.words.size();
+      env.ready_percent = 0;
+      crossing = env.crossing_ahead(4);
+      for (int r = 0; r < 2; r++) begin
+        bit [31:0] valid;
+        lul_hit_t  hits[Layers];
+        road_hits(road_full, AllLayers, valid, hits);
+        void'(env.schedule_event((crossing + 60 * r) % env.orbit, valid, hits));
+      end
+      for (int i = 0; i < 4000 && env.vif.decision_valid !== 1'b1; i++) env.wait_cycles(1);
+      lul_log::check(env.vif.decision_valid === 1'b1, "testbench: no word waits at the port");
+      env.wait_cycles(20);
+      arm_root(RootOutput, 248, RootExtraEdge);
+      for (int i = 0; i < 100 && applied(0) == 0; i++) env.wait_cycles(1);
+      lul_log::check(applied(0) > 0, "output witness flip not applied");
+      disarm(0);
+      env.wait_cycles(20);
+      env.ready_percent = 100;
+      env.drain(3000);
+      lul_log::check(env.sb.words.size() == first + 2, $sformatf(
+                     "%0d words for 2 roads", env.sb.words.size() - first));
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // weight_min
   // ==========================================================================
 
@@ -954,6 +1031,14 @@ package lul_tb_power_tests_pkg;
         end
         "root_gate_upset": begin
           test_root_gate_upset test = new(env);
+          return test;
+        end
+        "leaf_gate_upset": begin
+          test_leaf_gate_upset test = new(env);
+          return test;
+        end
+        "output_witness_upset": begin
+          test_output_witness_upset test = new(env);
           return test;
         end
         "weight_min": begin

@@ -1203,6 +1203,13 @@ module tb_faults
     default:    release GATE.enable_q; \
   endcase
 
+  // Leaf gates behind a data root (root codes 240 and up): the pool's header
+  // gate (240) and records gate (241), and the output entry gate of the
+  // entry at the write pointer (240), that entry being kept from the read of
+  // the enable to the release. Code 248 of the output flips its witness
+  // flop, as an extra edge that finds a word waiting at a stalled port.
+  int leaf_entry = 0;
+
   // unit as in lul_tb_power_tests_pkg::lul_root_unit_e, root -1 for the data root
   task automatic root_gate(int unit, int root, root_op_e op, output logic value, output bit found);
     value = 1'bx;
@@ -1246,9 +1253,27 @@ module tb_faults
       16'h0B00: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[0].u_copy_root_gate)
       16'h0B01: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[1].u_copy_root_gate)
       16'h0B02: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_copy_root[2].u_copy_root_gate)
+      16'h0BF8:
+      case (op)
+        RootRead: value = !(`LUL_DUT.decision_valid_o && !`LUL_DUT.decision_ready_i);
+        RootFlip: `LUL_DUT.u_output.witness_q = !`LUL_DUT.u_output.witness_q;
+        default: found = 1'b0;
+      endcase
+      16'h02F0: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.u_clock_gate_header)
+      16'h02F1: `LUL_ROOT_OPS(`LUL_DUT.u_candidate_queue.u_clock_gate_records)
+      16'h0BF0: begin
+        if (op inside {RootRead, RootWanted}) leaf_entry = int'(`LUL_DUT.u_output.control_q.write_ptr[1:0]);
+        case (leaf_entry)
+          0: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_entry[0].u_clock_gate_entry)
+          1: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_entry[1].u_clock_gate_entry)
+          2: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_entry[2].u_clock_gate_entry)
+          default: `LUL_ROOT_OPS(`LUL_DUT.u_output.g_entry[3].u_clock_gate_entry)
+        endcase
+      end
       default: found = 1'b0;
     endcase
   endtask
+
 
 `undef LUL_ROOT_OPS
 
@@ -1325,8 +1350,9 @@ module tb_faults
       root_gate(vif.fault_index[ch], vif.fault_copy[ch], RootHold, value, found);
       root_held[ch]  = 1'b1;
       root_done[ch]  = 1'b1;
-      root_unit[ch]  = (vif.fault_copy[ch] < 0) ? -1 : vif.fault_index[ch];
-      root_quiet[ch] = (vif.fault_copy[ch] < 0) ? 64 : 3;
+      root_unit[ch]  = (vif.fault_copy[ch] < 0 || vif.fault_copy[ch] >= 240) ? -1 :
+          vif.fault_index[ch];
+      root_quiet[ch] = (root_unit[ch] < 0) ? 64 : 3;
       root_asserts(root_unit[ch], 1'b0);
       $display({"NOTE    [hook cycle %0d] root gate of unit %0d root %0d held closed for one ",
                 "edge, assertions of %s off for %0d cycles"}, cycle, vif.fault_index[ch],
