@@ -34,7 +34,10 @@ export PDN_TCL              = $(PNR_ROOT)/pnr/pdn.tcl
 export CORNERS              = slow fast
 export CORE_UTILIZATION     = 50
 export PLACE_DENSITY        = 0.62
-export HOLD_SLACK_MARGIN    = 0.2
+# Hold is repaired to a margin of 0.35 ns, because the routed wires and the
+# sign-off timer took up to 0.25 ns of hold slack from the data inputs of the
+# second pool macro against the estimate of global routing.
+export HOLD_SLACK_MARGIN    = 0.35
 export TNS_END_PERCENT      = 100
 
 # Repair slew and load with a margin, because the routed wires to the second
