@@ -27,8 +27,9 @@ TopMetal1. The kit has no tap or end cap cell.
 
 The clock tree is built by the flow and runs through the clock-gate cells of
 synthesis. The flow repairs setup and hold timing after the clock tree and
-after global routing, with a hold margin of 0.2 ns. Decap cells break rule M1.b of the
-kit's sign-off deck, so the rows are filled with fill cells alone.
+after global routing, with a hold margin of 0.35 ns, which section 4 explains.
+Decap cells break rule M1.b of the kit's sign-off deck, so the rows are filled
+with fill cells alone.
 
 2. Checks
 =========
@@ -68,9 +69,8 @@ SPEF is read at both corners.
 The figures of the layouts of the tree before the last power changes (the
 quieted ingest layers and the gated result entries of the fault manager) are
 given in the following table. The slacks are the worst of every path group,
-with the clock tree propagated and the extracted wires. A layout of the present
-tree reached global routing in both builds and was stopped there, so no routed
-figure of it exists.
+with the clock tree propagated and the extracted wires. The limits and slacks
+of the routed layouts of tree e3af51d are given in section 4.
 
 ======================================  ==============  ==============  ==============
 Figure                                  Barrel          End-cap         Pass
@@ -111,23 +111,46 @@ its time is the sum of its stage times. The end-cap time is the wall time of
 4. Limits
 =========
 
-The layout of the tree before the power changes was routed while the slew and
-capacitance limits were reported but not checked. Both builds left slew
-violations on inputs of the second SRAM macro, whose drivers and tie cells sit
-outside the halo. Most of these pins are tied, but address, enable and port-A
-data pins are among them. The violations are listed in the following table.
-The repair before and after global routing now works to a margin of 30% on
-slew and capacitance (``SLEW_MARGIN`` and ``CAP_MARGIN``), and the report fails
-on any violation. No layout has been routed with these settings yet.
+The repair before and after global routing works to a margin of 30% on slew
+and capacitance (``SLEW_MARGIN`` and ``CAP_MARGIN``), because the routed wires
+to the second SRAM macro add load that the estimate before routing does not
+see. The tightest limits are the slew limits of the SRAM inputs (0.38 ns at
+the fast corner and 0.60 ns at the slow corner) and the fanout limit of 8 of the
+cell library. The report fails on any violation at either corner.
 
-============================  ======================  ======================
-Limit                         Barrel                  End-cap
-============================  ======================  ======================
-Max slew at the SRAM inputs   124 pins, up to 0.51    18 pins, up to 0.90
-                              ns against 0.38 ns      ns against 0.60 ns
-Max capacitance               ``B_DOUT[19]``, 0.07    none
-                              pF against 0.06 pF
-============================  ======================  ======================
+The hold margin of 0.35 ns is set for the data inputs (``A_DIN``) of the second
+macro, whose drivers sit outside the halo. With a margin of 0.2 ns the barrel
+layout of tree e3af51d lost 0.25 ns of hold slack there between the estimate of
+global routing and the sign-off timing, and ended at -0.049 ns at the fast
+corner.
+
+The routed layouts of tree e3af51d gave the figures in the following table. The
+barrel layout is that of ``make pnr-barrel PNR_CORES=3``, whose stages from the
+clock tree on were run again at the margin of 0.35 ns, then timed and checked
+as the target does. The end-cap figures come from ``make pnr-endcap
+PNR_CORES=2``, whose clock tree stage ran at a hold margin of 0.2 ns and whose
+global routing ran at 0.35 ns.
+
+================================  ==============  ==============  ==============
+Figure                            Barrel          End-cap         Pass
+================================  ==============  ==============  ==============
+Max slew violations               0               0               0
+Max capacitance violations        0               0               0
+Worst fanout slack                0               0               >= 0
+Router DRC violations             0               0               0
+Setup slack, slow corner          +0.251 ns       +0.426 ns       >= 0 ns
+Hold slack, slow corner           +0.320 ns       +0.362 ns       >= 0 ns
+Setup slack, fast corner          +4.909 ns       +5.013 ns       >= 0 ns
+Hold slack, fast corner           +0.084 ns       +0.216 ns       >= 0 ns
+Standard cells, fill excluded     426,874         375,490
+Utilization                       58.9%           59.1%
+================================  ==============  ==============  ==============
+
+A fanout slack of 0 means that the most heavily loaded nets drive exactly 8
+pins. The whole barrel flow took 31 min on 3 threads (at the margin of 0.2 ns)
+and its stages from the clock tree on took 13 min on 2 threads. The end-cap flow
+took 18 min on 2 threads. The peak memory of a stage was 3.8 GB. The sign-off
+timing of a build took 10 to 12 min and up to 8.2 GB.
 
 The DRC count is that of the detailed router. The kit's KLayout deck, LVS and
 an antenna check of the final layout were not run. Both corners use the one
