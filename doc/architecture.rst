@@ -770,7 +770,11 @@ for one cycle after a push whose edge the data root lost, and in that
 cycle the entry of that push is written again from the shadow. A lost edge of
 the shadow root leaves the shadow stale, which is read only after a loss of
 the data root. When the repaired entry is at the head, the word is held back
-for that cycle, so the word leaves one cycle late and unchanged.
+for that cycle, so the word leaves one cycle late and unchanged. A voted bit
+(``u_head_shown``) is set while the head was valid and not taken in the cycle
+before. A lost push is repaired before its word is shown, so a mismatch with
+this bit set comes from an upset witness and neither holds back nor rewrites
+the head.
 
 4. Reset, clocks and protection
 ===============================

@@ -261,10 +261,10 @@ PC-3     Every output entry has its gate ``u_clock_gate_entry`` behind   high   
          a push leaves the entry's word of an earlier lap, which has a
          valid code. That word is sent twice without a flag, and the
          pushed word is lost without the loss flag.
-PC-4     The output witness is a single flop. An upset of it while a     medium    open                                                             ``output_witness_upset`` (witness flipped
-         word waits at the port with ``decision_ready_i`` low raises                                                                                while one word waits at a stalled port, both
-         ``push_lost`` and ``head_repair``, so ``decision_valid_o``                                                                                 builds)
-         drops for one cycle before the word is taken. This breaks the
+PC-4     The output witness is a single flop. An upset of it while a     medium    A voted bit notes a head that was valid and not taken in the     ``output_witness_upset`` (witness flipped
+         word waits at the port with ``decision_ready_i`` low raises               cycle before. Such a head is neither held back nor rewritten     while one word waits at a stalled port, both
+         ``push_lost`` and ``head_repair``, so ``decision_valid_o``                on a mismatch, because a lost push is never shown before its     builds)
+         drops for one cycle before the word is taken. This breaks the             repair.
          valid/ready rule of the decision port (interface, section 2).
 =======  ==============================================================  ========  ===============================================================  ==============================================
 

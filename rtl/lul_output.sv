@@ -50,7 +50,9 @@ module lul_output
   logic                         push;
   logic                         pop;
   logic                         push_lost;
+  logic                         head_lost;
   logic                         head_repair;
+  logic                         head_shown;
   code_t                        shadow_q;
   logic                         full;
   logic                         empty;
@@ -204,7 +206,8 @@ module lul_output
     logic entry_clk;
 
     assign entry_write  = push && (index_t'(control_q.write_ptr) == index_t'(e));
-    assign entry_repair = push_lost && (index_t'(control_q.write_ptr - 1'b1) == index_t'(e));
+    assign entry_repair = push_lost && !(head_lost && head_shown) &&
+                          (index_t'(control_q.write_ptr - 1'b1) == index_t'(e));
 
     lul_clock_gate u_clock_gate_entry (
         .clk_i        (root_clk),
@@ -230,7 +233,9 @@ module lul_output
   // one cycle after a push whose edge the data root lost, so that entry still
   // holds a word of an earlier lap. It is then written again from the
   // shadow. A push into an empty queue is at the head at once, so the head
-  // is held back in the repair cycle.
+  // is held back in the repair cycle. A word already shown at the port was
+  // written before it was shown, so a mismatch then comes from an upset
+  // witness and leaves that word as it is.
   typedef struct packed {
     logic toggle;
     logic pushed;
@@ -268,8 +273,24 @@ module lul_output
       .q_o       (twin_q)
   );
 
+  // head shown and not taken in the cycle before
+  lul_tmr_reg #(
+      .T         (logic),
+      .ResetValue(1'b0),
+      .CopyClocks(1'b1)
+  ) u_head_shown (
+      .clk_i     (clk_i),
+      .copy_clk_i(copy_root_clk),
+      .rst_ni    (rst_ni),
+      .enable_i  (head_shown != (decision_valid_o && !decision_ready_i)),
+      .refresh_i (refresh_i),
+      .d_i       (decision_valid_o && !decision_ready_i),
+      .q_o       (head_shown)
+  );
+
   assign push_lost   = (witness_q != twin_q.toggle) && twin_q.pushed;
-  assign head_repair = push_lost && (control_q.read_ptr + 1'b1 == control_q.write_ptr);
+  assign head_lost   = push_lost && (control_q.read_ptr + 1'b1 == control_q.write_ptr);
+  assign head_repair = head_lost && !head_shown;
 
   assign retire_ready_o   = !full;
   assign decision_valid_o = !empty && !head_repair;
