@@ -767,9 +767,13 @@ root of its own, ``u_shadow_root_gate``, which opens for a retire request. A
 witness flop behind the data root toggles on every push, and a twin in
 ``lul_tmr_reg`` on the copy roots follows it and notes the push. They differ
 for one cycle after a push whose edge the data root lost, and in that
-cycle the entry of that push is written again from the shadow. A lost edge of
-the shadow root leaves the shadow stale, which is read only after a loss of
-the data root. When the repaired entry is at the head, the word is held back
+cycle the entry of that push is written again from the shadow. Every entry
+also stores the lap bit of the write pointer behind its own gate, and a lap at
+the entry pushed last that differs from the voted pointer starts the same
+repair, so a lost edge of an entry gate is repaired as one of the data root
+is. The lap flops reset to 1, the lap named by the pointer before the first
+push. A lost edge of the shadow root leaves the shadow stale, which is read
+only after a lost push. When the repaired entry is at the head, the word is held back
 for that cycle, so the word leaves one cycle late and unchanged. A voted bit
 (``u_head_shown``) is set while the head was valid and not taken in the cycle
 before. A lost push is repaired before its word is shown, so a mismatch with

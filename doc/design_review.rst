@@ -256,11 +256,11 @@ PC-2     The record RAM takes the gate ``u_clock_gate_records`` behind   high   
          the same root. A lost edge of a word write leaves the record                                                                               at the first word write, barrel build)
          word of an earlier candidate with good parity, and the road's
          score changes without a flag (barrel, score 201 for 183).
-PC-3     Every output entry has its gate ``u_clock_gate_entry`` behind   high      open                                                             ``leaf_gate_upset`` (entry gate at the write
-         the data root, which the witness does not see. A lost edge of                                                                              pointer held closed at a push, both builds)
-         a push leaves the entry's word of an earlier lap, which has a
-         valid code. That word is sent twice without a flag, and the
-         pushed word is lost without the loss flag.
+PC-3     Every output entry has its gate ``u_clock_gate_entry`` behind   high      Every entry stores the lap bit of the write pointer behind its   ``leaf_gate_upset`` (entry gate at the write
+         the data root, which the witness does not see. A lost edge of             own gate. A stale lap at the entry pushed last is repaired from  pointer held closed at a push, both builds)
+         a push leaves the entry's word of an earlier lap, which has a             the shadow as a lost data-root edge is. One flop per entry,
+         valid code. That word is sent twice without a flag, and the               one clocked per push, and no twin, because the voted pointer
+         pushed word is lost without the loss flag.                                predicts the lap.
 PC-4     The output witness is a single flop. An upset of it while a     medium    A voted bit notes a head that was valid and not taken in the     ``output_witness_upset`` (witness flipped
          word waits at the port with ``decision_ready_i`` low raises               cycle before. Such a head is neither held back nor rewritten     while one word waits at a stalled port, both
          ``push_lost`` and ``head_repair``, so ``decision_valid_o``                on a mismatch, because a lost push is never shown before its     builds)

@@ -50,6 +50,11 @@ module lul_output
   logic                         push;
   logic                         pop;
   logic                         push_lost;
+  logic                         root_lost;
+  logic                         lap_lost;
+  logic                         head_keep;
+  ptr_t                         last_ptr;
+  logic          [   Depth-1:0] entry_lap;
   logic                         head_lost;
   logic                         head_repair;
   logic                         head_shown;
@@ -199,15 +204,21 @@ module lul_output
 
   // Every entry has its own gate, opened by a push to it or its repair, and
   // keeps its hold multiplexer so that an extra edge from an upset gate latch
-  // reloads the entry's own word instead of the word being pushed.
+  // reloads the entry's own word instead of the word being pushed. Beside the
+  // word each entry stores the lap bit of the write pointer, which the voted
+  // pointer predicts, so a lost edge of the entry gate or of the data root
+  // shows as a stale lap at the entry pushed last. The lap resets to 1, the
+  // lap that the pointer before the first push names.
+  assign last_ptr = control_q.write_ptr - 1'b1;
+
   for (genvar e = 0; e < Depth; e++) begin : g_entry
     logic entry_write;
     logic entry_repair;
     logic entry_clk;
+    logic lap_q;
 
     assign entry_write  = push && (index_t'(control_q.write_ptr) == index_t'(e));
-    assign entry_repair = push_lost && !(head_lost && head_shown) &&
-                          (index_t'(control_q.write_ptr - 1'b1) == index_t'(e));
+    assign entry_repair = push_lost && (index_t'(last_ptr) == index_t'(e));
 
     lul_clock_gate u_clock_gate_entry (
         .clk_i        (root_clk),
@@ -218,8 +229,20 @@ module lul_output
 
     always_ff @(posedge entry_clk) begin
       if (entry_write) storage_q[e] <= push_code;
-      else if (entry_repair) storage_q[e] <= shadow_q;
+      else if (entry_repair && !head_keep) storage_q[e] <= shadow_q;
     end
+
+    always_ff @(posedge entry_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lap_q <= 1'b1;
+      end else if (entry_write) begin
+        lap_q <= control_q.write_ptr[PtrWidth];
+      end else if (entry_repair) begin
+        lap_q <= last_ptr[PtrWidth];
+      end
+    end
+
+    assign entry_lap[e] = lap_q;
   end
 
   assign head_code = storage_q[index_t'(control_q.read_ptr)];
@@ -230,12 +253,13 @@ module lul_output
 
   // The witness sits behind the data root and toggles on every push, and its
   // twin on the copy roots follows it and notes the push. They differ for
-  // one cycle after a push whose edge the data root lost, so that entry still
-  // holds a word of an earlier lap. It is then written again from the
-  // shadow. A push into an empty queue is at the head at once, so the head
-  // is held back in the repair cycle. A word already shown at the port was
-  // written before it was shown, so a mismatch then comes from an upset
-  // witness and leaves that word as it is.
+  // one cycle after a push whose edge the data root lost. A stale lap at the
+  // entry pushed last means the same for its entry gate. That entry still
+  // holds a word of an earlier lap and is written again from the shadow. A
+  // push into an empty queue is at the head at once, so the head is held
+  // back in the repair cycle. A word already shown at the port was written
+  // before it was shown, so a mismatch then comes from an upset witness or
+  // lap bit and leaves that word as it is.
   typedef struct packed {
     logic toggle;
     logic pushed;
@@ -288,8 +312,11 @@ module lul_output
       .q_o       (head_shown)
   );
 
-  assign push_lost   = (witness_q != twin_q.toggle) && twin_q.pushed;
+  assign root_lost   = (witness_q != twin_q.toggle) && twin_q.pushed;
+  assign lap_lost    = (entry_lap[index_t'(last_ptr)] != last_ptr[PtrWidth]);
+  assign push_lost   = root_lost || lap_lost;
   assign head_lost   = push_lost && (control_q.read_ptr + 1'b1 == control_q.write_ptr);
+  assign head_keep   = head_lost && head_shown;
   assign head_repair = head_lost && !head_shown;
 
   assign retire_ready_o   = !full;
