@@ -403,25 +403,37 @@ clock in three flops ``wake_q`` with a keep attribute. Copy root k opens on
 on the vote of ``wake_q``, a candidate word or reset. The first word of a
 candidate arrives without warning and opens the roots directly.
 
-The headers sit behind ``u_clock_gate_header``, which opens on an acceptance or
-a head rewrite, and the record RAM behind ``u_clock_gate_records``, which opens
+The headers sit behind ``u_clock_gate_header``, which opens on an acceptance, a
+head rewrite or a header repair, and the record RAM behind ``u_clock_gate_records``, which opens
 on a record write or read. Both take the data root. The headers keep their
 write enable as a hold multiplexer. With no candidate in flight neither root
 opens except the copy roots for the refresh strobe.
 
 A witness flop ``witness_q`` on the data root toggles on every header or record
-load, and a twin in ``lul_tmr_reg`` on the copy roots follows it and notes
-whether the load wrote a candidate word or read a record. They differ for one
-cycle after an edge that the data root lost. A lost write leaves a
-word of an earlier candidate in the entry being filled, which is then marked in
-a voted bit (``entry_lost_q``) until its next allocation. A marked header, and
-the header of the entry named by the fill register in the cycle of the loss,
-fails its parity at the head, so the sequencer aborts the road with the input
-error. A lost read leaves the record word of the read before at the port, and
-every record of it is sent with its parity bit inverted, so the road is
-aborted in the same way. A lost rewrite of a corrected head needs nothing,
-because the head still fails its code and is rewritten again. The copy roots
-also open on the loss.
+load, and one behind each leaf gate (``header_witness_q``,
+``records_witness_q``) toggles on every load through that gate. A twin in
+``lul_tmr_reg`` on the copy roots follows all three and notes whether the load
+wrote a candidate word, accepted a candidate or read a record. A witness
+differs from the twin for one cycle after an edge that its gate or the data
+root lost. A lost record write leaves a word of an earlier candidate in the
+entry being filled, which is then marked in a voted bit (``entry_lost_q``)
+until its next allocation. A marked header, and the header of the entry named
+by the fill register in the cycle of the loss, fails its parity at the head,
+so the sequencer aborts the road with the input error. A lost read leaves the
+record word of the read before at the port, and every record of it is sent
+with its parity bit inverted, so the road is aborted in the same way.
+
+Every acceptance also loads the header code word into a shadow
+(``header_shadow_q``, 66 flops) behind a root of its own,
+``u_header_shadow_gate``. A lost acceptance would leave the header of the
+entry's last candidate, which names another crossing and road. The header is
+therefore written again from the shadow in the next cycle, and again until the
+witness agrees, while that entry is held back if it is at the head. A lost edge
+of the data root at an acceptance also marks the entry, because its last record
+word is lost too. The twin loads in the cycle after an acceptance or repair as
+well, so its note of them lasts one cycle. A lost rewrite of a corrected head
+needs nothing, because the head still fails its code and is rewritten again.
+The copy roots also open on the loss.
 
 The macro's read data arrives late in the cycle, so the sequencer registers the
 record it selects before the parity check and the slot logic see it. The first

@@ -245,17 +245,17 @@ findings are given in the following table.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
-PC-1     The pool's witness sits on the data root, but the headers take  high      open                                                             ``leaf_gate_upset`` (header gate held closed
-         the gate ``u_clock_gate_header`` behind it. Its latch loses the                                                                            at the first acceptance of three roads, both
-         edge of an acceptance, and the entry keeps the header of its                                                                               builds)
-         last candidate with a valid code. The road runs under that old
-         crossing and road, so a word of an earlier candidate leaves a
-         second time without a flag and the candidate's own word is
-         lost without the loss flag.
-PC-2     The record RAM takes the gate ``u_clock_gate_records`` behind   high      open                                                             ``leaf_gate_upset`` (records gate held closed
-         the same root. A lost edge of a word write leaves the record                                                                               at the first word write, barrel build)
-         word of an earlier candidate with good parity, and the road's
-         score changes without a flag (barrel, score 201 for 183).
+PC-1     The pool's witness sits on the data root, but the headers take  high      A witness behind the header gate and a field of the twin. A      ``leaf_gate_upset`` (header gate held closed
+         the gate ``u_clock_gate_header`` behind it. Its latch loses               lost acceptance rewrites the header from a shadow (66 flops on   at the first acceptance of three roads, both
+         the edge of an acceptance, and the entry keeps the header of              a root of its own) and holds the head back for that cycle. The   builds)
+         its last candidate with a valid code. The road runs under that            gate clocks one witness and the shadow root 66 flops per
+         old crossing and road, so a word of an earlier candidate                  acceptance, and the twin grows by 3 bits in each copy.
+         leaves a second time without a flag and the candidate's own
+         word is lost without the loss flag.
+PC-2     The record RAM takes the gate ``u_clock_gate_records`` behind   high      A witness behind the records gate and a field of the twin. A     ``leaf_gate_upset`` (records gate held closed
+         the same root. A lost edge of a word write leaves the record              lost write marks the entry as the data-root witness does, and a  at the first word write, barrel build)
+         word of an earlier candidate with good parity, and the road's             lost read inverts the record parity. One flop is clocked per
+         score changes without a flag (barrel, score 201 for 183).                 record write or read.
 PC-3     Every output entry has its gate ``u_clock_gate_entry`` behind   high      Every entry stores the lap bit of the write pointer behind its   ``leaf_gate_upset`` (entry gate at the write
          the data root, which the witness does not see. A lost edge of             own gate. A stale lap at the entry pushed last is repaired from  pointer held closed at a push, both builds)
          a push leaves the entry's word of an earlier lap, which has a             the shadow as a lost data-root edge is. One flop per entry,

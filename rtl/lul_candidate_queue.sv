@@ -42,11 +42,15 @@ module lul_candidate_queue
     lul_header_t                data;
   } header_code_t;
 
-  // what the last edge behind the data root was to do, beside the witness
+  // what the last edges behind the data root and leaf gates were to do,
+  // beside the witnesses
   typedef struct packed {
     logic toggle;
+    logic header_toggle;
+    logic records_toggle;
     logic wrote;
     logic read;
+    logic accepted;
   } twin_t;
 
   // candidate being written
@@ -104,12 +108,23 @@ module lul_candidate_queue
 
   logic                                  root_clk;
   logic                                  data_load;
+  logic                                  header_load;
+  logic                                  records_load;
   logic                                  witness_q;
+  logic                                  header_witness_q;
+  logic                                  records_witness_q;
   twin_t                                 twin_q;
   twin_t                                 twin_d;
   logic                                  edge_lost;
+  logic                                  root_lost;
+  logic                                  header_lost;
+  logic                                  records_lost;
   logic                                  write_lost;
   logic                                  read_lost;
+  logic                                  header_repair;
+  logic                                  repair_at_head;
+  header_code_t                          header_shadow_q;
+  logic                                  header_shadow_clk;
   entry_mask_t                           entry_lost_q;
   entry_mask_t                           entry_lost_d;
   lul_record_word_t                      record_read_data;
@@ -249,9 +264,11 @@ module lul_candidate_queue
   assign word_write  = cand_write_i.valid && (cand_write_i.first ? any_free : fill_q.active);
   assign write_entry = cand_write_i.first ? alloc_entry : fill_q.entry;
 
+  assign records_load = word_write || record_read_i.valid;
+
   lul_clock_gate u_clock_gate_records (
       .clk_i        (root_clk),
-      .enable_i     (word_write || record_read_i.valid),
+      .enable_i     (records_load),
       .test_enable_i(1'b0),
       .clk_o        (records_clk)
   );
@@ -285,9 +302,11 @@ module lul_candidate_queue
   // One gate serves all headers, and the write enables stay as the hold
   // multiplexer, so an extra edge from an upset latch rewrites every header
   // with its own value.
+  assign header_load = accept || head_fix || header_repair;
+
   lul_clock_gate u_clock_gate_header (
       .clk_i        (root_clk),
-      .enable_i     (accept || head_fix),
+      .enable_i     (header_load),
       .test_enable_i(1'b0),
       .clk_o        (header_clk)
   );
@@ -302,10 +321,26 @@ module lul_candidate_queue
 
   assign header_write = '{check: header_encoded[CodeBits-1:DataBits], data: cand_write_i.header};
 
-  // The entry being filled never waits, so the two writes never meet.
+  // The entry being filled never waits, so an acceptance and a head rewrite
+  // never meet. A repair comes in the cycle after an acceptance and takes
+  // the place of a head rewrite of the same entry.
   always_ff @(posedge header_clk) begin
     if (accept) header_q[fill_q.entry] <= header_write;
     if (head_fix) header_q[waiting_head] <= header_fixed;
+    if (header_repair) header_q[fill_q.entry] <= header_shadow_q;
+  end
+
+  // The shadow of the last header accepted has a root of its own, so one
+  // lost edge never reaches both.
+  lul_clock_gate u_header_shadow_gate (
+      .clk_i        (clk_i),
+      .enable_i     (accept || !rst_ni),
+      .test_enable_i(1'b0),
+      .clk_o        (header_shadow_clk)
+  );
+
+  always_ff @(posedge header_shadow_clk) begin
+    if (accept) header_shadow_q <= header_write;
   end
 
   assign waiting_empty = (waiting_q.count == '0);
@@ -406,8 +441,9 @@ module lul_candidate_queue
   };
 
   // Zero the head while the list is empty so no unwritten header leaves the
-  // block.
-  assign head_o.valid  = !waiting_empty && !head_single;
+  // block. A head whose header is being repaired is held back for that
+  // cycle.
+  assign head_o.valid  = !waiting_empty && !head_single && !repair_at_head;
   assign head_o.entry  = waiting_empty ? '0 : waiting_head;
   assign head_o.header = waiting_empty ? '0 : header_view[waiting_head];
 
@@ -415,16 +451,23 @@ module lul_candidate_queue
   // Lost-edge witness
   // ==========================================================================
 
-  // The witness sits behind the data root and toggles on every load there,
-  // and its twin on the copy roots follows it and notes whether the load
-  // wrote a candidate word or read a record. They differ for one cycle after
-  // an edge that the data root lost. A lost write leaves a word of an earlier
-  // candidate in the entry being filled, which is then marked until its next
-  // allocation, and a marked header fails its parity at the head. The
-  // entry is also marked at once, because it can reach the head in that
-  // cycle. A lost rewrite of a corrected head needs nothing, because the
-  // head is rewritten again.
-  assign data_load = word_write || record_read_i.valid || accept || head_fix;
+  // One witness sits behind the data root and toggles on every load there,
+  // and one behind each of the header and records gates toggles on every
+  // load through that gate. Their twin on the copy roots follows all three
+  // and notes whether the load wrote a candidate word, accepted it or read a
+  // record. A witness differs from its twin for one cycle after an edge that
+  // its gate or the data root lost. A lost word write leaves a word of an
+  // earlier candidate in the entry being filled, which is then marked until
+  // its next allocation, and a marked header fails its parity at the head.
+  // The entry is also marked at once, because it can reach the head in that
+  // cycle. A lost acceptance leaves the header of the entry's last candidate,
+  // which names another crossing and road, so the header is written again
+  // from the shadow, and again until the witness agrees. The twin also loads
+  // in the cycle after an acceptance or repair, so its note lasts one cycle.
+  // A lost read leaves the record word of the read before, so every record
+  // of it fails its parity. A lost rewrite of a corrected head needs
+  // nothing, because the head is rewritten again.
+  assign data_load = records_load || header_load;
 
   always_ff @(posedge root_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,11 +477,29 @@ module lul_candidate_queue
     end
   end
 
-  always_comb begin
-    twin_d = '{toggle: witness_q, wrote: 1'b0, read: 1'b0};
-    if (data_load) begin
-      twin_d = '{toggle: !witness_q, wrote: word_write || accept, read: record_read_i.valid};
+  always_ff @(posedge header_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_witness_q <= 1'b0;
+    end else if (header_load) begin
+      header_witness_q <= !header_witness_q;
     end
+  end
+
+  always_ff @(posedge records_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_witness_q <= 1'b0;
+    end else if (records_load) begin
+      records_witness_q <= !records_witness_q;
+    end
+  end
+
+  always_comb begin
+    twin_d.toggle         = witness_q ^ data_load;
+    twin_d.header_toggle  = header_witness_q ^ header_load;
+    twin_d.records_toggle = records_witness_q ^ records_load;
+    twin_d.wrote          = word_write;
+    twin_d.read           = record_read_i.valid;
+    twin_d.accepted       = accept || header_repair;
   end
 
   lul_tmr_reg #(
@@ -449,15 +510,20 @@ module lul_candidate_queue
       .clk_i     (clk_i),
       .copy_clk_i(copy_root_clk),
       .rst_ni    (rst_ni),
-      .enable_i  (data_load || edge_lost),
+      .enable_i  (data_load || edge_lost || twin_q.accepted),
       .refresh_i (refresh_i),
       .d_i       (twin_d),
       .q_o       (twin_q)
   );
 
-  assign edge_lost  = (witness_q != twin_q.toggle);
-  assign write_lost = edge_lost && twin_q.wrote;
-  assign read_lost  = edge_lost && twin_q.read;
+  assign root_lost    = (witness_q != twin_q.toggle);
+  assign header_lost  = (header_witness_q != twin_q.header_toggle);
+  assign records_lost = (records_witness_q != twin_q.records_toggle);
+  assign edge_lost    = root_lost || header_lost || records_lost;
+  assign write_lost   = (root_lost || records_lost) && twin_q.wrote;
+  assign read_lost    = (root_lost || records_lost) && twin_q.read;
+  assign header_repair  = (root_lost || header_lost) && twin_q.accepted;
+  assign repair_at_head = header_repair && !waiting_empty && (waiting_head == fill_q.entry);
 
   always_comb begin
     entry_lost_d = entry_lost_q;

@@ -298,7 +298,10 @@ module lul_candidate_queue_formal
       p_range : assert (waiting_q <= count_t'(Entries));
       p_held_a : assert (state_a_q != Held || held_q[entry_a_q[IndexWidth-1:0]] && entry_a_q < EntryWidth'(Entries));
       p_held_b : assert (state_b_q != Held || held_q[entry_b_q[IndexWidth-1:0]] && entry_b_q < EntryWidth'(Entries));
-      p_witness : assert (u_dut.witness_q == u_dut.twin_q.toggle && u_dut.entry_lost_q == '0);
+      p_witness : assert (u_dut.witness_q == u_dut.twin_q.toggle &&
+                          u_dut.header_witness_q == u_dut.twin_q.header_toggle &&
+                          u_dut.records_witness_q == u_dut.twin_q.records_toggle &&
+                          u_dut.entry_lost_q == '0);
     end
   end
 
