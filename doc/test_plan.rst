@@ -73,6 +73,9 @@ Test                             Checks
 ``idle_scrub``                   a parameter upset in idle written back within one scrub sweep
 ``idle_refresh``                 a TMR copy upset in idle restored, refresh interval at SCRUB = 16
 ``root_gate_upset``              extra and lost edges of every root gate under traffic
+``leaf_gate_upset``              lost edges of the pool's header and record gates and of an output
+                                 entry gate at a write, word by word against the model
+``output_witness_upset``          the output queue's witness flop flipped while a word waits unread
 ``weight_min``                   weights of -128 on every lane in both banks against the model
 ===============================  ======================================================================
 
