@@ -25,26 +25,33 @@ the lanes rotated. A mismatch starts a third pass and a two-of-three vote.
 - One RTL for both builds, chosen by `lul_pkg::lul_cfg_t` (`rtl/lul_barrel.sv`,
   `rtl/lul_endcap.sv`), with request and response structs as type parameters.
 - Age-based hit alignment in SECDED-protected elastic FIFOs, the waiting head
-  included and written back when corrected, with drop counters per layer and per reason and a loss flag in the
-  next decision word. Crossings that fall an orbit behind are closed without an
-  event and counted.
-- Road table with staged whole-entry writes, held in three copies with the parity
-  checked on the voted entry, two SECDED-protected
-  event buffers corrected at the read, an 8-cycle scan of 4 layers x 64 roads, minimum-hit and
-  minimum-HT cuts.
-- 16-entry candidate pool with SECDED-protected headers corrected at the head, busy bits, an ordered
-  waiting list, release at retire and tail drop.
+  included and written back when corrected, with drop counters per layer and
+  per reason and a loss flag in the next decision word. Crossings that fall an
+  orbit behind are closed without an event and counted.
+- Road table with staged whole-entry writes, held in three copies with the
+  parity checked on the voted entry, two SECDED-protected event buffers
+  corrected at the read, an 8-cycle scan of 4 layers x 64 roads, minimum-hit
+  and minimum-HT cuts.
+- 16-entry candidate pool with SECDED-protected headers corrected at the head,
+  busy bits, an ordered waiting list, release at retire and tail drop.
 - Two interleaved road slots with a four-cycle recurrence loop. Unit 7's h is
   read from the result buffer in the first multiply cycle of the next step, which
   issues speculatively.
 - Exact fixed-point LSTM cell: hardsigmoid and hardtanh without rounding, one
   round-half-even per value, saturating 12-bit cell state.
-- Full compare of every step and head, third pass at a rotated lane assignment,
-  bitwise vote, double faults aborted with a flag, committed state in TMR.
+- Full compare of every step and head score, third pass at a rotated lane
+  assignment, bitwise vote, double faults aborted with a flag, committed state
+  in TMR. The decision is formed once, from the voted score and the THRESHOLD
+  of the head's verdict cycle.
 - Two parameter banks of SECDED flop words, CRC-16 checked reload, bank switch
   at the passing check, per-copy decoders and a background scrubber.
-- Control state of every unit in `lul_tmr_reg`, parity on configuration
-  registers with the configuration error flag in every word.
+- Control state of every unit and the configuration registers in
+  `lul_tmr_reg`, with a parity bit per configuration field checked on the voted
+  value and the configuration error flag in every word.
+- Lost edges of the data roots of the road builder, pool and output queue, and
+  of the pool's header and record gates and the output entry gates, detected by
+  witness flops or lap bits against voted state. The word is repaired or
+  flagged.
 - I2C target with a 16-bit register pointer, register file with saturating
   counters and sticky status, and the C register header `sw/lul_regs.h`.
 - Clock hierarchy: the free-running clock reaches only the reset and I2C
