@@ -326,8 +326,12 @@ flag set or with bad parity is flagged. A word that matches no pending road by
 crossing and road (for example a repeated word of an earlier road) stands for
 the road left without a word. A window that is not correct is followed by
 1,000 cycles of probe traffic, and by a reset and a new configuration when the
-probe is not clean. The upset then takes the worse outcome of the two. The
-outcomes, from best to worst, are given in the following table.
+probe is not clean. The upset then takes the worse outcome of the two. A
+parameter word keeps its upset until the scrubber reaches it, which can take a
+whole sweep of both banks. The next window starts only when every parameter
+word of both banks is a valid code word again, and a word that is still in
+error after one further sweep is reported with that upset. The outcomes, from
+best to worst, are given in the following table.
 
 ===========  =================================================================
 Outcome      Condition

@@ -373,6 +373,40 @@ package lul_tb_campaign_pkg;
       env.wait_cycles(300);
     endtask
 
+    // A parameter word keeps an upset until the scrubber reaches it, which
+    // takes up to one sweep of both banks and far longer than Recovery. The
+    // next window waits for that repair, because a later upset of the same
+    // word would otherwise meet the first one as a double-bit error.
+    task automatic wait_scrubbed(int id);
+      lul_load_state_t state;
+      longint          limit;
+      int              interval;
+      int              bank;
+      int              word;
+
+      if (lul_backdoor::hook == null) return;
+      interval = (env.scrub == 0) ? 256 : env.scrub;
+      limit    = env.cycle + longint'(2 * BankWords + 2) * interval;
+
+      forever begin
+        lul_backdoor::hook.peek(state);
+        bank = -1;
+        foreach (state.bank[b, w]) begin
+          if (bank < 0 && state.bank[b][w] !== param_code(state.bank[b][w][DataBits-1:0])) begin
+            bank = b;
+            word = w;
+          end
+        end
+        if (bank < 0) return;
+        if (env.cycle >= limit) begin
+          lul_log::error($sformatf("upset %0d: word %0d of bank %0d not scrubbed within a sweep",
+                                   id, word, bank));
+          return;
+        end
+        env.wait_cycles(interval);
+      end
+    endtask
+
     task automatic window(int id, int site, int bit_index, int offset);
       lul_window_tally tally = new();
       lul_window_tally probe;
@@ -429,6 +463,7 @@ package lul_tb_campaign_pkg;
 
       // state must have time to recover before the next upset
       env.wait_until(at + Recovery);
+      wait_scrubbed(id);
     endtask
 
     task automatic body();
