@@ -538,61 +538,27 @@ instantiates ``lul_top``.
 3.2 Results
 -----------
 
-The run of the following tables was made on this tree with the commands of
-``make coverage`` taken one step at a time, so that the models were built once
-(``coverage-model-BUILD``), the tests were run by the recipe of
-``coverage-tests`` with two at once, and ``make coverage-report`` read the
-data. It ran on the shared machine at load averages of 40 to 50. Its models
-were built before ``dv/coverage/coverage.vlt`` left out Verilator's own std
-package (``verilated_std.sv``, which the testbench's classes pull in), so the
-summary of the tool counted 19 line and 6 branch points of that file. The
-figures of ``rtl/`` alone were taken from the same data with those points
-deleted, which the configuration file now does at build time. Both are given in
-the following table.
+The coverage of this tree was measured by ``make coverage`` inside a run of
+``.ci/run`` in a fresh clone, on a machine shared with a layout and an upset
+campaign. Every run of the list passed and all 29 cover points were hit, but the
+branches of ``rtl/`` reached 89.8% (528 of 588) in the barrel build and 89.7%
+(520 of 580) in the end-cap build, below the target. Most of the branches not
+reached were the reset arms of flops on gated roots, which no run of the list
+reset in mid-traffic, and the lost-edge repairs of the pool and the output
+queue. ``reset_mid_traffic`` and ``leaf_gate_upset`` were therefore run on both
+builds with the same models, by the recipe of ``coverage-tests``, and merged by
+``make coverage-report``. The merged figures are given in the following table,
+and both tests are now in the list.
 
-=======  ===========  ======================  ======================  ======================
-Build    Runs passed  Summary, lines          Summary, branches       ``rtl/`` alone,
-                                                                      branches
-=======  ===========  ======================  ======================  ======================
-Barrel   16 of 18     94.0% (422 of 449)      89.2% (503 of 564)      89.96% (502 of 558)
-End-cap  16 of 19     94.0% (422 of 449)      89.0% (495 of 556)      89.8% (494 of 550)
-=======  ===========  ======================  ======================  ======================
+=======  ==================  ==================  ============
+Build    Lines of ``rtl/``   Branches            Cover points
+=======  ==================  ==================  ============
+Barrel   97.6% (439 of 450)  90.8% (534 of 588)  29 of 29
+End-cap  97.1% (437 of 450)  90.7% (526 of 580)  over both builds
+=======  ==================  ==================  ============
 
-The lines of ``rtl/`` alone were 96.7% (416 of 430) in the barrel build and
-96.3% (414 of 430) in the end-cap build. The branch figure misses the target of
-90% in both builds, by one branch in the barrel build and by two in the
-end-cap build, so ``make coverage`` fails on this tree. Five runs of the list
-failed and gave no data: ``upset_third_pass`` and ``double_fault_step`` on both
-builds and ``upset_tmr`` on the end-cap build. ``upset_third_pass`` fails on the
-event-driven simulator as well, with the first-pass upset applied and no third
-pass started, so no mismatch and no vote (MISMATCH 0, expected 1). The
-``double_fault_step`` runs fail with no uncorrectable abort of the upset step.
-``upset_tmr`` on the end-cap build stops on the assertion ``a_copies_agree``
-of ``lul_tmr_reg`` in the ingest crossing counter after an upset of one copy.
-
-After the run, ``upset_param_scrub`` was run on both builds on the same models
-and passed. Merged with the data of the run, it brings the branches of ``rtl/``
-alone to 90.9% (507 of 558) in the barrel build and 90.5% (498 of 550) in the
-end-cap build, so it was added to the list. A whole ``make coverage`` with the
-new list and the new configuration file has not been run.
-
-The branches not reached by the run lie mostly in the register file (10 and 11), the MAC
-array (8), the parameter store (7) and the fault manager (5). In the MAC array,
-four are the ``if`` arms of ``if (...) return`` in ``hard_sigmoid`` and
-``hard_tanh``, which Verilator 5.052 counts as never taken although saturated
-cells were reached (``cell_saturated``), and four are the implied ``else`` arms
-of registers clocked through a gate opened by the same condition. The former
-exclusion list left out both kinds, and they are counted now. The other files'
-arms were not sorted in this session.
-
-The times of the run are given in the following table.
-
-==============================  ==========  ===========  ===================================
-Step                            CPU time    Wall time    Conditions
-==============================  ==========  ===========  ===================================
-both models built               885 s       15 min       2 compile jobs, ``-O1``
-37 runs of the list             3,862 s     58 min       2 at once, 104 s of CPU time a run
-==============================  ==========  ===========  ===================================
+The target took 4,901 s of wall time and 5,857 s of CPU time in that run. A
+whole ``make coverage`` with the list as it now stands has not been run.
 
 4. Formal proofs
 ================
