@@ -550,12 +550,14 @@ builds with the same models, by the recipe of ``coverage-tests``, and merged by
 ``make coverage-report``. The merged figures are given in the following table,
 and both tests are now in the list.
 
-=======  ==================  ==================  ============
-Build    Lines of ``rtl/``   Branches            Cover points
-=======  ==================  ==================  ============
-Barrel   97.6% (439 of 450)  90.8% (534 of 588)  29 of 29
-End-cap  97.1% (437 of 450)  90.7% (526 of 580)  over both builds
-=======  ==================  ==================  ============
+=======  ==================  ==================
+Build    Lines of ``rtl/``   Branches
+=======  ==================  ==================
+Barrel   97.6% (439 of 450)  90.8% (534 of 588)
+End-cap  97.1% (437 of 450)  90.7% (526 of 580)
+=======  ==================  ==================
+
+The 29 cover points stay hit over both builds.
 
 The target took 4,901 s of wall time and 5,857 s of CPU time in that run. A
 whole ``make coverage`` with the list as it now stands has not been run.
