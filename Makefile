@@ -250,7 +250,7 @@ mutants:
 # Upset campaign, both builds
 # -----------------------------------------------------------------------------
 
-# The full campaign takes about 27 minutes with 4 jobs and runs outside CI.
+# The full campaign runs outside CI, for its time (test plan, section 5.4).
 # upsets-short is the same campaign with fewer draws per build, judged on the
 # same criteria, and runs in CI only when named in CI_TARGETS.
 UPSETS       ?= 5000

@@ -1085,7 +1085,11 @@ tests are most of the CPU time, so they run eight at once and fill the machine
 after the other targets have ended. No target is dropped to meet the half hour.
 
 The full campaign of ``make upsets`` (5,000 upsets per build) stays outside CI.
-It took about 27 minutes with 4 jobs on an earlier tree, some 100 CPU minutes.
+On this tree ``make upsets-short`` (500 upsets per build) took 1,509 s with 5
+jobs on a machine shared with a layout, so the full campaign needs about four
+hours with 5 jobs. Each window now also waits for the scrubber to repair the
+parameter words, which about doubles the simulated cycles of a window that
+hit a parameter word.
 
 6. Known failures and limits
 ============================
