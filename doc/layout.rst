@@ -155,3 +155,25 @@ timing of a build took 10 to 12 min and up to 8.2 GB.
 The DRC count is that of the detailed router. The kit's KLayout deck, LVS and
 an antenna check of the final layout were not run. Both corners use the one
 typical extraction, so the wire delay at the slow corner is not derated.
+
+The layouts of the present tree, with the voted configuration registers, the
+single decision and the lost-edge checks, were made by ``make pnr`` (barrel on
+3 threads, end-cap on 3 threads, on a loaded machine) and gave the figures in
+the following table. Both fail the report. The setup paths end in the scrub
+code register of the parameter store, and every slew and capacitance violation
+lies on pins of the second pool macro, most of them tied.
+
+================================  ==============  ==============  ==============
+Figure                            Barrel          End-cap         Pass
+================================  ==============  ==============  ==============
+Max slew violations               150             99              0
+Max capacitance violations        1               0               0
+Worst fanout slack                0               0               >= 0
+Router DRC violations             0               0               0
+Setup slack, slow corner          -0.297 ns       -0.372 ns       >= 0 ns
+Hold slack, slow corner           +0.329 ns       +0.372 ns       >= 0 ns
+Setup slack, fast corner          +4.952 ns       +4.896 ns       >= 0 ns
+Hold slack, fast corner           +0.139 ns       +0.168 ns       >= 0 ns
+Standard cells, fill excluded     445,041         397,343
+Utilization                       58.9%           59.2%
+================================  ==============  ==============  ==============

@@ -156,11 +156,12 @@ The specification is `doc/interface.rst`. The design is described in
 ## Measured results
 
 The figures below were measured by the make targets named beside them, on this
-tree except where a row names an earlier tree. "Before the second data root" is
-the tree before the fault manager's data root per datapath copy, which differs
-from this one in that gate alone. "Before the power changes" is the tree before
-the root gates, the entry registers and the carry-save lane groups. "Before the
-gating" is the tree before the leaf clock gates and the third-review fixes.
+tree except where a row names an earlier tree. "Before the protection change"
+is the tree before the voted configuration registers, the single decision and
+the lost-edge checks. "Before the power changes" is the tree before the root
+gates, the entry registers and the carry-save lane groups. "Before the gating"
+is the tree before the leaf clock gates and the third-review fixes. The layout
+of this tree ran once per build on a loaded machine.
 
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
@@ -168,28 +169,24 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
 | 32-hit roads offered, and words leaving, per s | 303,030, 302,467 | 151,515, 151,001 | 300,000 / 150,000 per s | `make tests` (test `throughput`) |
 | Scores within 2/256 of the float model, 20,000 roads (end-cap before the gating) | 99.990% | 99.990% | 99% | `make accuracy`, `make accuracy-endcap` |
 | Decisions agreeing with the float model (end-cap before the gating) | 99.985% | 99.985% | 99.5% | `make accuracy`, `make accuracy-endcap` |
-| Worst setup slack at 80 MHz, slow corner, layout estimate (before the second data root) | +0.031 ns | +0.006 ns | 0 ns | `make synth` |
-| Worst setup slack, netlist with wire loads by fan-out, no repair (before the second data root) | -0.045 ns | -0.391 ns | 0 ns | `make synth` |
-| Failing endpoints in that netlist view | 3 of 55,259 | 38 of 53,752 | 0 | `make synth` |
-| Cells, flops, clock gates, area (before the second data root) | 353,312, 37,519, 1,032, 5.09 mm2 | 308,463, 36,119, 994, 4.58 mm2 | | `make synth` |
-| Flops and clock gates on the free-running clock (before the second data root) | 50, 96 | 50, 88 | | `make synth` |
-| Kept TMR copy flops, flops merged across copies, gates shared by two copies | 4,722 of 4,722, 0, 0 | 4,653 of 4,653, 0, 0 | all, 0, 0 | `make synth` |
-| Energy per 32-hit road, back to back, synthesized netlist, typical / slow corner (before the second data root) | 116.5 / 93.3 nJ | 122.8 / 98.7 nJ | 50 nJ (barrel, routed) | `make power` |
-| Idle power, synthesized netlist, typical corner, steady / random hit lines (before the second data root) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
-| MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
-| Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| Routed layout, whole block (before the power changes): router DRC violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | `make pnr` |
-| Routed setup slack slow / fast, hold slack slow / fast (before the power changes) | +0.184 / +5.091 ns, +0.156 / +0.061 ns | +0.289 / +5.205 ns, +0.141 / +0.068 ns | >= 0 | `make pnr` |
-| Top-level tests, both builds, event-driven simulator | 179 listed, 177 passed, 2 known (`root_gate_upset`) | | | `make tests` |
-| Line and branch coverage of `rtl/` (Verilator summary), cover points hit over both builds | 96.7%, 90.9%, 29 of 29 | 96.3%, 90.5% | 90%, 90%, 29 of 29 | `make coverage` |
+| Cells, flops, clock gates, area | 367,840, 40,668, 1,250, 5.33 mm2 | 325,317, 39,271, 1,211, 4.86 mm2 | | `make synth` |
+| Worst setup slack at 80 MHz, slow corner, layout estimate / netlist view (wire loads by fan-out, no repair) | +0.065 / -0.566 ns (15 endpoints) | +0.104 / -0.282 ns (26 endpoints) | 0 ns | `make synth` |
+| Flops and clock gates on the free-running clock | 50, 99 | 50, 90 | | `make synth` |
+| Kept TMR copy flops, flops merged across copies, gates shared by two copies | 9,231 of 9,231, 0, 0 | 9,162 of 9,162, 0, 0 | all, 0, 0 | `make synth` |
+| Routed layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0, 0 | `make pnr` |
+| Routed setup slack slow / fast, hold slack slow / fast | -0.297 / +4.952 ns, +0.329 / +0.139 ns | -0.372 / +4.896 ns, +0.372 / +0.168 ns | >= 0 | `make pnr` |
+| Routed pins over the maximum slew, over the maximum capacitance | 150, 1 | 99, 0 | 0, 0 | `make pnr` |
+| `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed | pass | `make gls-BUILD` |
+| Top-level tests, both builds, event-driven simulator | 187 listed, 185 passed, 2 known (`root_gate_upset`) | | | `make tests` |
+| Line and branch coverage of `rtl/`, cover points hit over both builds | 97.6%, 90.8%, 29 of 29 | 97.1%, 90.7% | 90%, 90%, 29 of 29 | `make coverage` (test plan, section 3.2) |
 | Formal proofs (unbounded) | 12 of 12 pass | | all | `make formal` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word (road table and configuration registers not drawn, and an unflagged word of no pending road not counted silent) | 100.00%, 0.00% | 99.80%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
-| Single-bit upsets ending with every word correct, and with a silent wrong word (before the gating, road table and configuration registers not drawn, and an unflagged word of no pending road not counted silent) | 99.50%, 0 of 5,000 | 99.34%, 1 of 5,000 | 99%, at most 0.2% | `make upsets` |
-| Synthesized netlist equal to the RTL (checker's glitch rule off), routed equal to synthesized (before the power changes) | pass, pass | pass, pass | pass | `make equivalence-BUILD` |
-| `throughput` on the synthesized netlist from unknown values, control outputs known after reset (before the power changes) | passed | passed | pass | `make gls-BUILD` |
-| Upset tests on the routed netlist (before the power changes) | 3 of 3 passed | `upset_tmr` passed, 2 not run | pass | `make gls-upsets-BUILD` |
-| `make ci` wall time, 8 cores, and its longest target (`test`) | 5,268 s, 5,226 s | | 30 min | `.ci/run` |
+| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 99.80%, 0.00% | 99.40%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
+| Energy per 32-hit road, back to back, synthesized netlist, typical / slow corner (before the protection change and the second data root) | 116.5 / 93.3 nJ | 122.8 / 98.7 nJ | 50 nJ (barrel, routed) | `make power` |
+| Idle power, synthesized netlist, typical corner, steady / random hit lines (same tree) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
+| MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
+| Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
+| `make ci` wall time, 8 cores, and its longest target | 5,268 s (before the protection change), `test` 5,436 s on this tree | | 30 min | `.ci/run` |
 
 ## Known issues
 
@@ -205,36 +202,45 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
   random ones (limit 0.4 mW), of which the ingest takes 0.466 mW. Each of the 50
   flops on the free clock draws about 5 uW at its clock pin and the 96 gates on
   the free clock 0.14 mW together, so these sinks alone come near the limit.
-  The routed netlist of this tree was not laid out, so the
+  No power run was made on the routed netlist of this tree, so the
   routed figures, against which the limits are set, were not measured. The
   Booth rows and carry-save lane groups cut the MAC array from 184.0 pJ to
   142.3 pJ per issue (`make power-unit-mac_array`). The rest of the gap is not
   closed.
-- Timing. The netlist view of synthesis (ideal clocks, wire loads by fan-out,
-  no repair) misses 80 MHz by 0.045 ns on 3 endpoints (barrel) and by 0.391 ns
-  on 38 endpoints (end-cap), from an ingest layer's head flags to the voted
-  open pointer, from the pool's waiting list to a sequencer slot and from the
-  parameter store's port register to its bank state. The layout estimate meets
-  the clock (+0.031 ns and +0.006 ns). `make pnr` has not passed on this tree.
-- The routed layouts of an earlier tree left slew violations on the pins of
-  the second SRAM macro and one capacitance violation. The layout report now
-  fails on any slew, capacitance or fan-out violation, and the flow settings
-  repair them with a margin, which is checked only at the next `make pnr`. The
-  layouts were checked by the router's DRC only, without the kit's KLayout
-  deck, LVS or a derated extraction at the slow corner.
-- Sign-off is partial. The synthesized netlists equal the RTL only with the
-  checker's glitch rule off, and the equivalence proofs, gate-level runs and
-  upsets on routed netlists ran on the tree before the power changes.
+- The layouts of this tree miss timing and the electrical limits (`make pnr`,
+  one run per build). Setup at the slow corner fails by 0.297 ns (barrel) and
+  0.372 ns (end-cap) into the parameter store's scrub code register
+  (`scrub_code_q`), the path that was worst already before this change, now
+  lengthened by the hold buffers of the 0.35 ns hold margin. 150 pins (barrel)
+  and 99 pins (end-cap) of the second pool macro exceed the maximum slew (up to
+  1.40 ns against 0.60 ns), most of them tied pins, and one output of it exceeds
+  the maximum capacitance. The tree before this change laid out with no such
+  violation in either build, so the repair depends on placement. The netlist
+  view of synthesis misses 80 MHz by 0.566 ns (barrel) and 0.282 ns (end-cap),
+  from the parameter store's port register to its bank state and from the voted
+  configuration fields to the ingest's open pointer. The layouts were checked by
+  the router's DRC only, without the kit's KLayout deck, LVS or a derated
+  extraction.
+- Sign-off is partial on this tree. `throughput` passed on both synthesized
+  netlists from unknown values (`make gls-BUILD`). Equivalence and the upsets on
+  the routed netlists were not run on this tree; on the tree before this change
+  the synthesized barrel netlist was proved equal to the RTL with the checker's
+  glitch rule off and the routed one equal to the synthesized one.
 - A lost edge of the register file's data root drops the counter increments
   of that edge, so a counter such as CANDIDATES ends one short without a flag
   (`root_gate_upset`, listed as known). A lost edge needs an upset of the
   root's latch that holds it closed across a rising edge.
 - The full upset campaign (`make upsets`, 5,000 per build) was not run on this
-  tree. The short campaign (`make upsets-short`, 500 per build, 1,033 clock-gate
-  latch bits among the sites of the barrel build), run while the road table and
-  the configuration registers were left out and an unflagged word of no pending
-  road was not counted silent, ended at 100.00% correct in
-  the barrel build and 99.80% in the end-cap build, with no silent wrong word.
+  tree. It takes about four hours with 5 jobs (test plan, section 5.4). The
+  short campaign meets both criteria (table above).
+- The decision is compared against THRESHOLD once, after the vote, in logic
+  that has no second copy, so a transient in that compare is not detected.
+- A lost data-root edge of the road builder discards every event it holds and
+  aborts every road then being written out, with flags, also where the edge
+  harmed none of them. An upset of a witness flop of the builder or the pool
+  gives such a flagged abort without a lost edge. A header repair of the pool
+  that itself loses its edge after a new candidate started writes the wrong
+  entry (two upsets).
 - `make ci` misses the half hour of the requirements (wall time in the table
   above). The time of each target is in the test plan (section 5.4).
 - CI runs the unit tests and most top-level tests on the event-driven
@@ -260,7 +266,7 @@ gating" is the tree before the leaf clock gates and the third-review fixes.
   count against the figures. A failed test writes no coverage data.
 - The free-running clock also reaches the bunch-reset entry register's copy
   gates and the sequencer slots' own copy roots and wake flops, beside the
-  sinks listed in the architecture (`make synth`: 50 flops and 96 clock gates
+  sinks listed in the architecture (`make synth`: 50 flops and 99 clock gates
   on the free clock in the barrel build).
 - A held road-table write was checked at the throughput target
   (`road_write_under_traffic`, no drop and no lapped crossing). Under full
