@@ -39,12 +39,20 @@ export PLACE_DENSITY        = 0.62
 # second pool macro against the estimate of global routing.
 export HOLD_SLACK_MARGIN    = 0.35
 export TNS_END_PERCENT      = 100
+# Setup is repaired to a margin, because the routed wires took up to 0.37 ns
+# from the parameter store's scrubber path against the estimates of placement
+# and global routing.
+export SETUP_SLACK_MARGIN   = 0.4
 
 # Repair slew and load with a margin, because the routed wires to the second
 # pool macro add load that the estimate before routing does not see. The
 # routed limits are checked by the layout report.
 export SLEW_MARGIN          = 30
 export CAP_MARGIN           = 30
+
+# Tied macro pins get tie cells of their own after global placement, kept
+# apart from the repairs that follow.
+export PRE_RESIZE_TCL       = $(PNR_ROOT)/pnr/ties.tcl
 
 # Decap cells break rule M1.b of the kit's sign-off deck, so fill only.
 export USE_FILL             = 1
