@@ -10,8 +10,9 @@ Design review results
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that broke the plan,
 with its severity, the fix that the design carries and the test or run that
-covers it. Test names refer to ``dv/tb/tests.list`` and run under ``make tests``.
-The status of every test is in the known-issues list of the README.
+covers it. Test names refer to ``dv/tb/tests.list`` and run under ``make tests``,
+and ``unit-NAME`` is a unit test run by ``make unit-NAME``. The list gives the
+expected status of every test, and the README names those listed as known.
 
 1. First review
 ===============
@@ -38,8 +39,8 @@ DR-05    Out-of-order retirement with a circular queue let a new         medium 
          candidate overwrite a running road's records.                             entries. An assertion forbids writing a busy entry.
 DR-06    One event register held through scan and write-out made the     medium    Two event buffers. Every drop sets the loss flag of the next     ``dr06_port_max``
          FIFOs overflow at high occupancy without a trace.                         word.
-DR-07    Road entries and fields changed byte by byte, and enable        medium    Multi-byte fields staged and committed whole, taken at an event  ``dr07_retune``
-         acted on single hits.                                                     boundary. Enable acts on whole crossings. Window and orbit
+DR-07    Road entries and fields changed byte by byte, and enable        medium    Multi-byte fields staged and committed whole, taken at an event  ``dr07_retune``, ``reg_sweep`` (WINDOW and
+         acted on single hits.                                                     boundary. Enable acts on whole crossings. Window and orbit       ORBIT written while enabled, both refused)
                                                                                    length change only while disabled.
 DR-08    A parameter bank over 4,096 bits would have become a            high      Banks in flops, 9 rows of 7 words, a whole row a cycle. Host,    ``throughput``; ``make synth`` checks that the
          one-word-per-cycle macro, about 45,000 roads per second.                  check and scrubber use their own word multiplexer.               queue is the only macro
@@ -48,7 +49,7 @@ DR-09    A five-cycle recurrence loop put both latencies at or over      high   
 DR-10    Some 25,000 flops clocked every cycle would cost 10 to 15 mW.   high      Register groups load on their enable. TMR registers load on      synthesized netlist, 67 mW after reset, so
                                                                                    enable and a periodic refresh. Coarse clock gates on the         the 0.4 mW limit is missed (power estimate);
                                                                                    engines and the road builder.                                    the routed netlist is not run
-DR-11    Rounding noise with 8 fraction bits on c and h put only about   medium    h and x with 9 fraction bits, c with 10, saturating at 2, gates  ``accuracy``
+DR-11    Rounding noise with 8 fraction bits on c and h put only about   medium    h and x with 9 fraction bits, c with 10, saturating at 2, gates  ``make accuracy``, ``make accuracy-endcap``
          90% of scores within 2/256.                                               exact with 14 or more fraction bits, one rounding per value.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 
@@ -65,8 +66,8 @@ A second review of the plan found the cases of the following table.
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
 SR-1     Synthesis merges the three flops of a TMR register and the      high      Keep attributes on TMR copies. Units are synthesized as their    ``make synth`` counts kept TMR copies and
-         duplicated decoders, so one upset reaches every copy while                own modules, which keeps the datapath copies apart.              flops merged across copies; the routed
-         every sign-off check passes.                                                                                                               netlist is not checked yet
+         duplicated decoders, so one upset reaches every copy while                own modules, which keeps the datapath copies apart.              flops merged across copies, ``make pnr``
+         every sign-off check passes.                                                                                                               checks the routed netlist against them
 SR-2     A stuck lane in one barrel copy makes the two third-pass        high      Lanes numbered 4k + g. The third pass uses whichever of R_A and  ``stuck_lane`` (product register of copy 0
          results differ, so nearly every road would abort.                         R_B equals A1 or B1 when they differ.                            held for 40 roads), ``unit-engine``
 SR-3     One upset in the reset synchronizer resets and disables the     high      Three release chains and a majority gate.                        ``reset_sync_upset``
@@ -74,7 +75,7 @@ SR-3     One upset in the reset synchronizer resets and disables the     high   
 SR-4     The host could overwrite a bank after its CRC check and         high      The bank pointer switches when the check passes. Writes go to    ``bank_overwrite_after_check``,
          before its first road, which then ran on unchecked weights.               the other bank and are refused while a road holds it.            ``unit-param``
 SR-5     An upset gate latch of a parameter word clocks in a foreign     medium    One coarse gate per bank and a hold multiplexer on every word,   ``gate_latch_upset`` (directed flips of each
-         valid codeword that both copies accept.                                   so an extra edge reloads each word's own value.                  gate latch); not in an upset campaign yet
+         valid codeword that both copies accept.                                   so an extra edge reloads each word's own value.                  gate latch), ``make upsets``
 SR-6     A bunch reset away from the wrap leaves the aligner thousands   high      Flush the FIFOs, count the flushed hits and restart the closed   ``bunch_reset_out_of_phase``, ``unit-ingest``
          of crossings behind, with overflows and late roads.                       pointer at ORBIT - 1.
 =======  ==============================================================  ========  ===============================================================  ==============================================
@@ -108,10 +109,10 @@ four.
 =======  ==============================================================  ========  ===============================================================  ==============================================
 Id       Failing case                                                    Severity  Fix                                                              Covering test or run
 =======  ==============================================================  ========  ===============================================================  ==============================================
-TR-1     Interface 4.4 says the pointer catches up one crossing a        low       Keep the rule and state that the pointer stays ORBIT - 8         ``lapped_stall`` (ORBIT = 1,000, stalls of set
-         cycle, but its rule closes N only while d(N, counter) is                  behind, with one lapped crossing for each counter step while     length, LAPPED and DISCARD checked against the
-         ORBIT - 8 or more. One lapped close leaves ORBIT - 9 until                the stall lasts.                                                 rule)
-         the counter moves, so the pointer keeps pace and never
+TR-1     Interface 4.4 says the pointer catches up one crossing a        low       Keep the rule and state that the pointer stays ORBIT - 8         ``unit-ingest`` (ORBIT = 40, a stall of 200
+         cycle, but its rule closes N only while d(N, counter) is                  behind, with one lapped crossing for each counter step while     cycles, every close and LAPPED against the
+         ORBIT - 8 or more. One lapped close leaves ORBIT - 9 until                the stall lasts.                                                 model of the rule, the pointer held ORBIT - 8
+         the counter moves, so the pointer keeps pace and never                                                                                     behind)
          catches up. ORBIT = 1,000 and a stall 200 cycles past the lap
          point give LAPPED = 100 by the rule and 200 by the text, with
          different discards and events afterwards.
