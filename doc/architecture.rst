@@ -989,8 +989,8 @@ changes at an edge reaches the gated clock at the next edge only. A block behind
 any gate therefore samples the values that the registers of the same edge held
 before it, under the scheduling rules of the language. The synthesis lint takes
 the gate as a black box and then reports registers that clock a block reading
-registers of the same edge. With the latch visible it reports none
-(``tools/README.rst``).
+registers of the same edge. With the latch visible it reports none (Team
+tools, section 2).
 
 6.3 Shared tick
 ---------------
