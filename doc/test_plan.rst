@@ -1114,7 +1114,7 @@ hit a parameter word.
   89.96% (barrel) and 89.8% (end-cap) against 90% and five runs of the list
   failing. With ``upset_param_scrub`` added the data reach the target, which a
   whole ``make coverage`` has not yet confirmed.
-- CI runs the unit tests and 142 of the 179 top-level runs on the
+- CI runs the unit tests and 136 of the 187 top-level runs on the
   event-driven simulator only. ``make units`` and ``make tests-vl`` run them
   under Verilator outside CI.
 
