@@ -123,10 +123,11 @@ from N to the counter, is kept in its own register that follows both moves.
 
 The closed pointer falls behind while the road builder cannot take an event. Once
 the span reaches ORBIT - 8 and N does not close normally, N is closed without an
-event, one crossing a cycle. The span therefore never exceeds ORBIT - 8, and hits
-of the next orbit never alias onto a pending crossing. The road builder takes an
-event whenever one of its two event buffers is free, and the candidate pool never
-holds it, because a candidate that finds the pool full is dropped.
+event, one crossing for each step of the counter. The span therefore never
+exceeds ORBIT - 8, and hits of the next orbit never alias onto a pending
+crossing. The road builder takes an event whenever one of its two event buffers
+is free, and the candidate pool never holds it, because a candidate that finds
+the pool full is dropped.
 
 Under full traffic (every layer hit at every crossing, all 64 roads passing) an
 orbit of up to about 2,056 crossings laps, and the default orbit of 3564
