@@ -46,9 +46,9 @@ DR-08    A parameter bank over 4,096 bits would have become a            high   
          one-word-per-cycle macro, about 45,000 roads per second.                  check and scrubber use their own word multiplexer.               queue is the only macro
 DR-09    A five-cycle recurrence loop put both latencies at or over      high      Unit 7's h is forwarded into the lane registers as it enters     ``latency``; ``make synth`` at 80 MHz (see the
          their targets.                                                            the result buffer, and the next step issues speculatively.       README for the slack)
-DR-10    Some 25,000 flops clocked every cycle would cost 10 to 15 mW.   high      Register groups load on their enable. TMR registers load on      synthesized netlist, 67 mW after reset, so
-                                                                                   enable and a periodic refresh. Coarse clock gates on the         the 0.4 mW limit is missed (power estimate);
-                                                                                   engines and the road builder.                                    the routed netlist is not run
+DR-10    Some 25,000 flops clocked every cycle would cost 10 to 15 mW.   high      Register groups load on their enable. TMR registers load on      ``make power``, ``make power-routed``; idle
+                                                                                   enable and a periodic refresh. Coarse clock gates on the         power still misses 0.4 mW (figures in the
+                                                                                   engines and the road builder.                                    README)
 DR-11    Rounding noise with 8 fraction bits on c and h put only about   medium    h and x with 9 fraction bits, c with 10, saturating at 2, gates  ``make accuracy``, ``make accuracy-endcap``
          90% of scores within 2/256.                                               exact with 14 or more fraction bits, one rounding per value.
 =======  ==============================================================  ========  ===============================================================  ==============================================
