@@ -17,6 +17,10 @@ package lul_tb_upset_tests_pkg;
   // verilog_format: off
   localparam int FtStageValid    = 120;  // copy: datapath, index: 0 multiply, 1 accumulate, 2 sums
   localparam int FtFlagsGateSlot = 121;  // copy: slot, FtFlagsGate of that slot alone
+  localparam int FtEmitStraw     = 122;  // road builder straws of a write-out word's four records
+  localparam int FtEmitLow       = 123;  // road builder lower window bounds of those records
+  localparam int FtEmitHigh      = 124;  // road builder upper window bounds of those records
+  localparam int FtEmitStep      = 125;  // road builder step of the bounds from layer to layer
   localparam int FmMatchLater    = 110;  // FmMatch, delay falling edges after the entry is found
   localparam int FmMatchWaiting  = 111;  // FtHeader, while its candidate waits in the pool
   localparam int FmStageIdle     = 112;  // FtStageValid, in an idle cycle after the tag passed
@@ -572,6 +576,160 @@ package lul_tb_upset_tests_pkg;
   endclass
 
   // ==========================================================================
+  // straw_window_upset
+  // ==========================================================================
+
+  // The road builder holds the straws of the four records of a write-out word
+  // (emit_straw_q) for the window compare alone, and the window bounds and
+  // their step (emit_low_q, emit_high_q, emit_step_q) for the same compare.
+  // One road of 32 hits, every hit in its window, is sent alone, and one bit
+  // of one of these registers is flipped delay falling edges after it first
+  // loads for that road, so while the road's word is written out. A straw bit
+  // of weight 16 moves a hit 16 straws, out of the window of half-width 2.
+  // The road's word is judged against the model: it must be the model's word
+  // or carry corrected, uncorrectable, param_error or input_error. A word that
+  // differs and carries none of them fails the test. The upset campaign found
+  // such a word at straw bit 20 in the barrel build: one hit dropped, hits 30
+  // for 31. The judgement is first checked on made-up words. The fault
+  // counters may count, since a flagged word may come with its counter.
+  class test_straw_window_upset extends lul_upset_test;
+    // verilog_format: off
+    localparam string FaultNames[13] = '{
+        "FIFO_ECC", "FIFO_CORRECTED", "LAPPED", "EVENT_PARITY", "MISMATCH", "CORRECTED_FIRST",
+        "CORRECTED_SECOND", "DOUBLE_FAULT", "INPUT_ERROR", "PARAM_SINGLE", "PARAM_DOUBLE",
+        "SCRUB_CORRECTED", "CONFIG_PARITY"};
+    // verilog_format: on
+
+    int silent = 0;
+
+    function new(lul_env env);
+      super.new(env);
+    endfunction
+
+    // correct, flagged or silent
+    function string outcome_of(lul_decision_t w, lul_decision_t expected);
+      if (same_word(w, expected)) return "correct";
+      if (w.flags.corrected || w.flags.uncorrectable || w.flags.param_error || w.flags.input_error)
+        return "flagged";
+      return "silent";
+    endfunction
+
+    // the judgement on made-up words of a road of 31 hits
+    function void check_outcomes();
+      lul_decision_t expected = '0;
+      lul_decision_t w;
+      expected.crossing  = 12'd1734;
+      expected.road      = 6'd7;
+      expected.hit_count = 6'd31;
+      expected.score     = 8'd35;
+      expected.bank      = 1'b1;
+      expected           = lul_model::with_parity(expected);
+      lul_log::check(outcome_of(expected, expected) == "correct", "judgement: the model's word");
+      w = expected;
+      w.hit_count = 6'd30;
+      w = lul_model::with_parity(w);
+      lul_log::check(outcome_of(w, expected) == "silent", "judgement: one hit dropped, no flag");
+      w.flags.corrected = 1'b1;
+      lul_log::check(outcome_of(w, expected) == "flagged", "judgement: one hit dropped, corrected");
+      w.flags.corrected = 1'b0;
+      w.flags.input_error = 1'b1;
+      lul_log::check(outcome_of(w, expected) == "flagged", "judgement: one hit dropped, input_error");
+      w = lul_env::aborted(expected, 1'b1, 1'b0);
+      lul_log::check(outcome_of(w, expected) == "flagged", "judgement: aborted, uncorrectable");
+      w = expected;
+      w.score = '0;
+      w.flags.param_error = 1'b1;
+      lul_log::check(outcome_of(w, expected) == "flagged", "judgement: aborted, param_error");
+      w = expected;
+      w.flags.loss = 1'b1;
+      lul_log::check(outcome_of(w, expected) == "correct", "judgement: the model's word with loss");
+    endfunction
+
+    task automatic window_case(string label, int target, int bit_a, int delay);
+      bit            [31:0] valid;
+      lul_hit_t             hits    [Layers];
+      lul_decision_t        list    [$];
+      lul_decision_t        expected;
+      lul_event_exp         e = new();
+      int                   crossing;
+      int                   found = -1;
+      int                   first = env.sb.words.size();
+      longint               at;
+      string                outcome;
+
+      road_hits(road_a, AllLayers, valid, hits);
+      crossing = env.crossing_ahead(6);
+      env.view.road_table.event_words(crossing, valid, hits, list);
+      foreach (list[i]) if (int'(list[i].road) == road_a) found = i;
+      if (found < 0 || list.size() != 1 || int'(list[found].hit_count) != Layers) begin
+        lul_log::error($sformatf("testbench: %s: %0d candidates, road %0d not alone with %0d hits",
+                                 label, list.size(), road_a, Layers));
+        return;
+      end
+      e.crossing = crossing;
+      e.mask     = valid;
+      e.hits     = hits;
+      expected   = env.road_word(e, env.view, road_a, Layers, env.active_bank);
+
+      env.sb.expect_words = 1'b0;
+      arm_hook(0, target, FmLoad, 0, 0, bit_a, -1, 0, -1, -1, -1, delay);
+      at = env.schedule_event(crossing, valid, hits);
+      for (int i = 0; i < 4000 && word_of(first, crossing, road_a) < 0; i++) env.wait_cycles(1);
+      env.wait_cycles(600);
+      disarm(0);
+      env.sb.expect_words = 1'b1;
+      lul_log::check(applied(0) == 1, $sformatf("%s: %0d upsets applied, expected 1", label,
+                                                applied(0)));
+      lul_log::check(env.sb.words.size() == first + 1, $sformatf(
+                     "%s: %0d words for one road", label, env.sb.words.size() - first));
+
+      found = word_of(first, crossing, road_a);
+      if (found < 0) begin
+        lul_log::error($sformatf("%s: no word for %s", label, word_text(expected)));
+        return;
+      end
+      outcome = outcome_of(env.sb.words[found], expected);
+      lul_log::note($sformatf("%s: %s, event at cycle %0d\n          seen     %s\n          expected %s",
+                              label, outcome, at, word_text(env.sb.words[found]),
+                              word_text(expected)));
+      if (outcome == "silent") begin
+        silent++;
+        lul_log::error($sformatf("%s: silent wrong word %s, expected %s", label,
+                                 word_text(env.sb.words[found]), word_text(expected)));
+      end
+    endtask
+
+    task automatic body();
+      check_outcomes();
+      start_up();
+      foreach (FaultNames[i]) env.expect_count(FaultNames[i], 0, 16'hFFFF);
+      one_road(road_b);
+
+      // straws: bit 4 of the straw of record 2, as in the campaign, then of
+      // records 0 and 3 in later words
+      window_case("emit_straw_q bit 20, first word", FtEmitStraw, 20, 0);
+      window_case("emit_straw_q bit 4, fourth word", FtEmitStraw, 4, 3);
+      window_case("emit_straw_q bit 28, last word", FtEmitStraw, 28, 7);
+
+      // window bounds of records 0 and 2, of records 1 and 3 (bit 56 raises
+      // the bound, so no hit leaves), and their step, which a road of
+      // road_b's slope sets apart first
+      window_case("emit_low_q bit 12, first word", FtEmitLow, 12, 0);
+      window_case("emit_low_q bit 41, third word", FtEmitLow, 41, 2);
+      window_case("emit_high_q bit 25, first word", FtEmitHigh, 25, 0);
+      window_case("emit_high_q bit 56, third word", FtEmitHigh, 56, 2);
+      one_road(road_b);
+      window_case("emit_step_q bit 3, first word", FtEmitStep, 3, 0);
+      one_road(road_b);
+      window_case("emit_step_q bit 8, first word", FtEmitStep, 8, 0);
+
+      lul_log::note($sformatf("%0d silent wrong words", silent));
+      one_road(road_b);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Factory
   // ==========================================================================
 
@@ -596,6 +754,10 @@ package lul_tb_upset_tests_pkg;
         end
         "retire_after_input_error": begin
           test_retire_after_input_error test = new(env);
+          return test;
+        end
+        "straw_window_upset": begin
+          test_straw_window_upset test = new(env);
           return test;
         end
         default: return null;

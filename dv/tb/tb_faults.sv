@@ -61,6 +61,7 @@
 `define LUL_TMR_SLOT0   `LUL_SLOT0.u_control
 `define LUL_TMR_SLOT1   `LUL_SLOT1.u_control
 `define LUL_THRESHOLD   `LUL_DUT.config_q.threshold
+`define LUL_EMIT        `LUL_DUT.u_road_builder
 
 module tb_faults
   import lul_pkg::*;
@@ -70,6 +71,12 @@ module tb_faults
 );
 
   typedef logic [1023:0] vector_t;
+
+  // registers of the road builder's window compare, targets of straw_window_upset
+  localparam int EmitStraw = lul_tb_upset_tests_pkg::FtEmitStraw;
+  localparam int EmitLow   = lul_tb_upset_tests_pkg::FtEmitLow;
+  localparam int EmitHigh  = lul_tb_upset_tests_pkg::FtEmitHigh;
+  localparam int EmitStep  = lul_tb_upset_tests_pkg::FtEmitStep;
 
   // --------------------------------------------------------------------------
   // Register access by target
@@ -134,6 +141,10 @@ module tb_faults
       FtLaneInput:
       return copy == 0 ? vector_t'(`LUL_LANES0[index]) : vector_t'(`LUL_LANES1[index]);
 `endif
+      EmitStraw:   return vector_t'(`LUL_EMIT.emit_straw_q);
+      EmitLow:     return vector_t'(`LUL_EMIT.emit_low_q);
+      EmitHigh:    return vector_t'(`LUL_EMIT.emit_high_q);
+      EmitStep:    return vector_t'(`LUL_EMIT.emit_step_q);
       default:     return '0;
     endcase
   endfunction
@@ -204,6 +215,10 @@ module tb_faults
       if (copy == 0) `LUL_LANES0[index] = value[$bits(`LUL_LANES0[0])-1:0];
       else `LUL_LANES1[index] = value[$bits(`LUL_LANES1[0])-1:0];
 `endif
+      EmitStraw:   `LUL_EMIT.emit_straw_q = value[$bits(`LUL_EMIT.emit_straw_q)-1:0];
+      EmitLow:     `LUL_EMIT.emit_low_q = value[$bits(`LUL_EMIT.emit_low_q)-1:0];
+      EmitHigh:    `LUL_EMIT.emit_high_q = value[$bits(`LUL_EMIT.emit_high_q)-1:0];
+      EmitStep:    `LUL_EMIT.emit_step_q = value[$bits(`LUL_EMIT.emit_step_q)-1:0];
       default:     ;
     endcase
   endfunction
@@ -366,6 +381,9 @@ module tb_faults
       $assertoff(0, `LUL_CONFIG);
       quiet_cycles = 3;
     end
+    if (target inside {EmitStraw, EmitLow, EmitHigh, EmitStep})
+      $display("NOTE    [hook cycle %0d] window compare register of target %0d held 0x%0h", cycle,
+               target, peek(target, copy, index));
     poke(target, copy, index, peek(target, copy, index) ^ mask_of(ch));
     $display("NOTE    [hook cycle %0d] upset of target %0d copy %0d entry %0d bits %0d %0d", cycle,
              target, copy, index, vif.fault_bit[ch], vif.fault_bit2[ch]);
