@@ -150,6 +150,8 @@ Test                             Checks
                                  word exact with either decision and no vote counted
 ``threshold_third_pass``         THRESHOLD committed at each cycle from a head's first results to its
                                  word after a first-result upset, voted with the model's score
+``straw_window_upset``           a straw, window bound or step of the road builder's window compare
+                                 upset while a road's word is written out, word exact or flagged
 ===============================  ======================================================================
 
 In ``retire_after_input_error`` the port is stalled until both slots hold a
@@ -1098,6 +1100,13 @@ hit a parameter word.
   register file's data root drops the counter increments of that edge, so
   CANDIDATES ends one below the number of words taken and the final counter
   check fails. Every word of the lost-edge cases is judged correct or flagged.
+- ``straw_window_upset`` is listed as known in both builds. A straw that the
+  road builder holds only for the window compare, a window bound or the step of
+  the bounds takes a single-bit upset while a road's word is written out. The hits it
+  moves out of the window are dropped with a consistent mask parity, so the
+  road's word comes out with fewer hits, at times with another score and
+  decision, and no flag. The upset campaign found the straw case in the barrel
+  build (upset 1006, ``emit_straw_q`` bit 20, hits 30 for 31).
 - The cover points are counted in the testbench as well as in the covergroup
   ``cg_points``. The summary of ``verilator_coverage`` gives the covergroup per
   build, where a point that only the other build reaches counts as missed, so
