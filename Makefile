@@ -395,11 +395,13 @@ power_netlist = $(if $(2),$(2)/6_final.v,$(SYNTH_DIR)/$(1)/lul_$(1).v)
 power:
 	$(MAKE) -j2 $(addprefix power-,$(CONFIGS))
 
-# A netlist newer than every source of synthesis is reused. As a prerequisite
-# the phony synth-BUILD synthesized both builds again at every power run.
+# A netlist newer than every source of synthesis is reused by the power and
+# gate-level runs. As a prerequisite the phony synth-BUILD synthesized both
+# builds again at every run and rewrote the netlist that the layout and the
+# equivalence proofs read.
 SYNTH_SOURCES = $(shell find rtl -type f) $(SYNTH_SDC) syn/sg13g2 tools/synth.tcl tools/synth.mk
 # netlist, its synthesis target, and the sources of that run
-define power_netlist_ready
+define netlist_ready
 	@netlist=$(1); \
 	if [ -s $$netlist ] && [ -z "$$(find $(3) -newer $$netlist)" ]; then \
 	  echo "netlist $$netlist is current"; \
@@ -409,19 +411,19 @@ define power_netlist_ready
 endef
 
 power-reset-%:
-	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
+	$(call netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/reset-$*,$(POWER_RESET) $(POWER_STEADY),idle)
 	$(call power_report,$*,$(POWER_DIR)/reset-$*,idle)
 
 power-%:
-	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
+	$(call netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/$*,$(POWER_WINDOWS) $(POWER_STEADY),idle roads)
 	$(MAKE) --no-print-directory power-random-$*
 	$(call power_report,$*,$(POWER_DIR)/$*,idle roads)
 
 # the idle window with random lines alone, as power-BUILD runs it
 power-random-%:
-	$(call power_netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
+	$(call netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	$(call power_run,$*,$(POWER_DIR)/$*-random,$(POWER_RANDOM),idle)
 
 # -----------------------------------------------------------------------------
@@ -440,7 +442,7 @@ UNIT_POWER_ARGS   = +WEIGHTS=dv/tests/cases/weights.hex +OPERANDS=$(UNIT_POWER_D
 
 .PHONY: power-unit-mac_array
 power-unit-mac_array:
-	$(call power_netlist_ready,$(SYNTH_DIR)/unit-mac_array/lul_mac_array.v,synth-unit-mac_array,$(UNIT_SOURCES))
+	$(call netlist_ready,$(SYNTH_DIR)/unit-mac_array/lul_mac_array.v,synth-unit-mac_array,$(UNIT_SOURCES))
 	@mkdir -p $(UNIT_POWER_DIR)
 	@rm -f $(UNIT_POWER_DIR)/*
 	$(PYTHON) dv/power/lul_mac_operands.py --weights dv/tests/cases/weights.hex \
@@ -543,7 +545,8 @@ define gls_files
 	sed 's|^-f rtl/lul.f$$|rtl/lul_pkg.sv|' dv/tb/files.f > $(1)/gate.f
 endef
 
-$(addprefix gls-,$(CONFIGS)): gls-%: synth-%
+$(addprefix gls-,$(CONFIGS)): gls-%:
+	$(call netlist_ready,$(SYNTH_DIR)/$*/lul_$*.v,synth-$*,$(SYNTH_SOURCES))
 	@rm -rf $(GLS_DIR)/$*
 	$(call gls_files,$(GLS_DIR)/$*)
 	$(call gls_run,$*,$(GLS_DIR)/$*,$(SYNTH_DIR)/$*/lul_$*.v,$(GLS_TEST),$(if $(filter endcap,$*),22,21),dv/gls/lul_gls_x_check.sv)
