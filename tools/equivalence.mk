@@ -70,7 +70,9 @@ equivalence-layout: $(addprefix equivalence-layout-,$(SYNTH_BUILDS))
 $(addprefix equivalence-,$(SYNTH_BUILDS)): equivalence-%: equivalence-synth-% equivalence-layout-%
 
 # Synthesis runs again with the reference and stages written beside the
-# netlist. The netlist is compared with that of synth-BUILD when one exists.
+# netlist. Where synth-BUILD has left a netlist, the new one must equal it byte
+# for byte, because equivalence-layout-BUILD starts from that netlist and the
+# two proofs would otherwise not reach the routed netlist together.
 equivalence-synth-%:
 	@rm -rf $(EQ_DIR)/$*/synth
 	@mkdir -p $(EQ_DIR)/$*/synth/in
@@ -83,7 +85,7 @@ equivalence-synth-%:
 	@if [ -f $(SYNTH_DIR)/$*/lul_$*.v ]; then \
 	  cmp -s $(SYNTH_DIR)/$*/lul_$*.v $(EQ_DIR)/$*/synth/in/lul_$*.v \
 	    && echo "netlist of $* equals $(SYNTH_DIR)/$*/lul_$*.v" \
-	    || echo "netlist of $* differs from $(SYNTH_DIR)/$*/lul_$*.v"; \
+	    || { echo "netlist of $* differs from $(SYNTH_DIR)/$*/lul_$*.v"; exit 1; }; \
 	fi
 	cd $(EQ_DIR)/$*/synth && $(call eq_job,$*,lul_$*.v)
 	$(call eq_run,$(EQ_DIR)/$*/synth,the synthesized $* netlist)
