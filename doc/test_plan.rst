@@ -179,13 +179,20 @@ is swept one cycle at a time, from 24 cycles after the last head result of A to
 the write. Every position takes a fresh pair of roads. The word of A must carry
 the model's score with either decision and without corrected or uncorrectable,
 and MISMATCH, CORRECTED_FIRST, CORRECTED_SECOND and DOUBLE_FAULT must not move.
-The latest commit must give the old decision and the earliest the new one.
+The latest commit must give the old decision and the earliest the new one, the
+decision must change exactly once over the sweep, and the last commit that gives
+the new decision must lie in the cycle of the last head result or the next one,
+where the verdict is taken. Every commit must land in the cycle it was aimed at,
+and B's event must come before A's first head result and B's word after A's last.
 
 In ``threshold_third_pass`` the first result of the head (A1 or P1) is upset in
 one bit of its score, and the commit is swept from two cycles before the second
 head result to the cycle the word is taken. Each word must be voted with the
 model's score, and each road must add one to MISMATCH and CORRECTED_FIRST and
-nothing to CORRECTED_SECOND or DOUBLE_FAULT.
+nothing to CORRECTED_SECOND or DOUBLE_FAULT. The earliest commit must give the
+old decision and the commit in the cycle of the word the new one, with exactly
+one change between, after the verdict on the first results. Every commit must
+land in the cycle it was aimed at.
 
 The tests written for code that no other test reaches (section 3) are listed
 in the following table.

@@ -1390,8 +1390,10 @@ package lul_tb_fault_tests_pkg;
       lul_hit_t             hits_b      [Layers];
       int                   score;
       int                   crossing_a;
+      int                   crossing_b;
       int                   first;
       longint               at_b;
+      longint               word_b;
       lul_decision_t        w;
       int unsigned          delta       [4];
       string                where;
@@ -1403,11 +1405,13 @@ package lul_tb_fault_tests_pkg;
       first      = env.sb.words.size();
       crossing_a = env.crossing_at(env.cycle + write_lead + 64);
       e          = env.schedule_event(crossing_a, valid_a, hits_a);
-      at_b       = env.schedule_event(env.crossing_at(e + gap), valid_b, hits_b);
+      crossing_b = env.crossing_at(e + gap);
+      at_b       = env.schedule_event(crossing_b, valid_b, hits_b);
       commit     = -1;
       if (write) timed_threshold(score, e + offset, commit);
       env.drain(3000);
       seen = head_loads(crossing_a, e, head_first, head_second);
+      word_b = word_cycle_of(crossing_b, first);
       vote_deltas(delta);
 
       where = write ? $sformatf("commit e+%0d, B at e+%0d", commit - e, at_b - e) :
@@ -1419,6 +1423,13 @@ package lul_tb_fault_tests_pkg;
                                    delta[k]));
           good = 1'b0;
         end
+      // B in flight over A's head
+      if (seen && !(at_b < head_first && word_b > head_second)) begin
+        lul_log::error($sformatf("%s: B (e+%0d to word e+%0d) not in flight over A's head", where,
+                                 at_b - e, word_b - e));
+        good = 1'b0;
+      end
+
       decision = 1'b0;
       if (!word_of(crossing_a, first, w)) begin
         lul_log::error($sformatf("%s: no word for road A (crossing %0d)", where, crossing_a));
@@ -1455,6 +1466,7 @@ package lul_tb_fault_tests_pkg;
       int     between = 0;
       int     failed = 0;
       int     changes = 0;
+      longint cut = -1;
 
       set_up();
       gap = int'($urandom_range(300, 20));
@@ -1477,6 +1489,15 @@ package lul_tb_fault_tests_pkg;
       // a late commit leaves the old decision, an early one gives the new
       for (longint offset = latest + Margin; offset >= earliest - Margin; offset--) begin
         pair(1'b1, offset, gap, e, commit, head_first, head_second, seen, decision, good);
+        if (commit - e != offset) begin
+          lul_log::error($sformatf("THRESHOLD committed at e+%0d, asked for e+%0d", commit - e,
+                                   offset));
+          failed++;
+        end
+        if (seen && (head_first - e != earliest || head_second - e != latest))
+          lul_log::error($sformatf("commit e+%0d: heads at e+%0d and e+%0d, calibrated e+%0d and e+%0d",
+                                   commit - e, head_first - e, head_second - e, earliest, latest));
+        if (decision && cut < 0) cut = commit - e;
         offsets.push_back(commit - e);
         decisions.push_back(decision);
         if (seen && commit > head_first && commit <= head_second) between++;
@@ -1494,6 +1515,12 @@ package lul_tb_fault_tests_pkg;
                      "the latest commit (e+%0d) gave the new decision", offsets[0]));
       lul_log::check(decisions[$] == 1'b1, $sformatf(
                      "the earliest commit (e+%0d) gave the old decision", offsets[$]));
+
+      // one THRESHOLD for the head, taken at its verdict
+      lul_log::check(changes == 1, $sformatf("decision changed %0d times over the sweep", changes));
+      lul_log::check(cut >= latest && cut <= latest + 1, $sformatf(
+                     "latest commit giving the new decision e+%0d, last head result e+%0d",
+                     cut, latest));
       finish_checks();
     endtask
   endclass
@@ -1513,7 +1540,7 @@ package lul_tb_fault_tests_pkg;
 
     task automatic one_head(bit upset, bit write, longint offset, output longint e,
                             output longint commit, output longint head_second,
-                            output longint word_at, output bit good);
+                            output longint word_at, output bit good, output bit decision);
       bit            [31:0] valid;
       lul_hit_t             hits        [Layers];
       int                   score;
@@ -1562,6 +1589,7 @@ package lul_tb_fault_tests_pkg;
         expected[1] = 1;
       end
       good     = 1'b1;
+      decision = 1'b0;
       foreach (delta[k])
         if (delta[k] != expected[k]) begin
           lul_log::error($sformatf("%s: %s +%0d, expected +%0d", where, VoteNames[k], delta[k],
@@ -1571,11 +1599,14 @@ package lul_tb_fault_tests_pkg;
       if (!word_of(crossing, first, w)) begin
         lul_log::error($sformatf("%s: no word for the road (crossing %0d)", where, crossing));
         good = 1'b0;
-      end else if (w.flags.corrected != upset || w.flags.uncorrectable || w.score != score ||
-                   w.hit_count != 32) begin
-        lul_log::error($sformatf("%s: word %s, expected score %0d, corrected %0b, no uncorrectable",
-                                 where, word_text(w), score, upset));
-        good = 1'b0;
+      end else begin
+        decision = w.decision;
+        if (w.flags.corrected != upset || w.flags.uncorrectable || w.score != score ||
+            w.hit_count != 32) begin
+          lul_log::error($sformatf("%s: word %s, expected score %0d, corrected %0b, no uncorrectable",
+                                   where, word_text(w), score, upset));
+          good = 1'b0;
+        end
       end
       lul_log::note($sformatf("%s: S %0d, %s, %s", where, score, word_text(w),
                               deltas_text(delta)));
@@ -1589,6 +1620,10 @@ package lul_tb_fault_tests_pkg;
       longint from;
       longint to;
       bit     good;
+      bit     decision;
+      bit     last;
+      longint cut = -1;
+      int     changes = 0;
       int     positions = 0;
       int     failed = 0;
 
@@ -1596,9 +1631,9 @@ package lul_tb_fault_tests_pkg;
       env.allow_faults(1'b1, 1'b0, 1'b0);
 
       // first-pass head results without an upset, and the word after a vote
-      one_head(1'b0, 1'b0, 0, e, commit, head_second, word_at, good);
+      one_head(1'b0, 1'b0, 0, e, commit, head_second, word_at, good, decision);
       from = head_second - e - 2;
-      one_head(1'b1, 1'b0, 0, e, commit, head_second, word_at, good);
+      one_head(1'b1, 1'b0, 0, e, commit, head_second, word_at, good, decision);
       to = word_at - e;
       if (from < 0 || to <= from) begin
         lul_log::error($sformatf("head results and word not seen (e+%0d, e+%0d), sweep not run",
@@ -1609,10 +1644,27 @@ package lul_tb_fault_tests_pkg;
       lul_log::note($sformatf("THRESHOLD commits swept from e+%0d to e+%0d", from, to));
 
       for (longint offset = from; offset <= to; offset++) begin
-        one_head(1'b1, 1'b1, offset, e, commit, head_second, word_at, good);
+        one_head(1'b1, 1'b1, offset, e, commit, head_second, word_at, good, decision);
+        if (commit - e != offset)
+          lul_log::error($sformatf("THRESHOLD committed at e+%0d, asked for e+%0d", commit - e,
+                                   offset));
+        if (positions == 0) lul_log::check(decision, $sformatf(
+                               "the earliest commit (e+%0d) gave the old decision", offset));
+        if (offset == to) lul_log::check(!decision, $sformatf(
+                               "the commit with the word (e+%0d) gave the new decision", offset));
+        if (positions > 0 && decision != last) changes++;
+        if (decision) cut = offset;
+        last = decision;
         positions++;
         failed += int'(!good);
       end
+
+      // one THRESHOLD, that of the third pass
+      lul_log::check(changes == 1, $sformatf("decision changed %0d times over the sweep", changes));
+      lul_log::check(cut > from + 3 && cut < to, $sformatf(
+                     "latest commit giving the new decision e+%0d, first results e+%0d, word e+%0d",
+                     cut, from + 2, to));
+      lul_log::note($sformatf("new decision up to the commit at e+%0d", cut));
       lul_log::note($sformatf("%0d positions, %0d failed", positions, failed));
 
       env.expect_count("MISMATCH", upsets, upsets);
