@@ -24,6 +24,8 @@ export ADDITIONAL_SLOW_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS  = $(PNR_SRAM)/lib/$(PNR_MACRO)_typ_1p20V_25C.lib
 export ADDITIONAL_FAST_LIBS = $(PNR_SRAM)/lib/$(PNR_MACRO)_fast_1p32V_m55C.lib
 export MACRO_PLACE_HALO     = 40 40
+# side by side at the foot of the core, pins up
+export MACRO_PLACEMENT_TCL  = $(PNR_ROOT)/pnr/macro_place.tcl
 export TAPCELL_TCL          = $(PNR_ROOT)/pnr/tapcell.tcl
 export PDN_TCL              = $(PNR_ROOT)/pnr/pdn.tcl
 
@@ -50,9 +52,9 @@ export SETUP_SLACK_MARGIN   = 0.4
 export SLEW_MARGIN          = 30
 export CAP_MARGIN           = 30
 
-# Tied macro pins get tie cells of their own after global placement, kept
-# apart from the repairs that follow.
-export PRE_RESIZE_TCL       = $(PNR_ROOT)/pnr/ties.tcl
+# Tied macro pins get tie cells of their own and read outputs a buffer after
+# global placement, kept apart from the repairs that follow.
+export PRE_RESIZE_TCL       = $(PNR_ROOT)/pnr/macro_pins.tcl
 
 # Decap cells break rule M1.b of the kit's sign-off deck, so fill only.
 export USE_FILL             = 1

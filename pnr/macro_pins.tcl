@@ -1,5 +1,5 @@
 # ============================================================================
-# ties.tcl : own tie cells for the tied macro pins
+# macro_pins.tcl : tie cells and output buffers at the pool macros
 # ============================================================================
 
 # Synthesis drives the constant pins of the pool macros through trees of
@@ -14,6 +14,7 @@
 set tie_cells [dict create 0 {sg13g2_tielo L_LO} 1 {sg13g2_tiehi L_HI}]
 set macro     RM_IHPSG13_2P_256x32_c2_bm_bist
 set tie_gap   45
+set buffer    sg13g2_buf_4
 
 # Constant of a pin behind buffers and inverters, or none
 proc tied_value {pin} {
@@ -101,4 +102,39 @@ foreach net $cut {
 puts "Tied $count macro pins to tie cells of their own"
 if {$count == 0} {
   error "no tied macro pin found"
+}
+
+# The routed nets of some data outputs went past the capacitance limit of the
+# macro (0.064 pF), because they detour around the halo. Every read output
+# with a load therefore drives one buffer just outside the halo, and only
+# that buffer drives the net beyond.
+set buffered 0
+foreach macro_cell [get_cells -hierarchical -filter "ref_name == $macro"] {
+  set instance [$block findInst [get_full_name $macro_cell]]
+  set box      [$instance getBBox]
+  foreach pin [get_pins -of_objects $macro_cell -filter "direction == output"] {
+    set net [get_nets -of_objects $pin]
+    if {$net eq "" || [llength [get_pins -of_objects $net -filter "direction == input"]] == 0} {
+      continue
+    }
+    set pin_name [lindex [split [get_full_name $pin] /] end]
+    lassign [[$instance findITerm $pin_name] getAvgXY] found x y
+    if {!$found} {
+      error "no shape of macro pin [get_full_name $pin]"
+    }
+    if {$y - [$box yMin] <= [$box yMax] - $y} {
+      set buffer_y [expr {double($y) / $dbu - $tie_gap}]
+    } else {
+      set buffer_y [expr {double($y) / $dbu + $tie_gap}]
+    }
+    set name lul_macro_out_$buffered
+    set cell [insert_buffer -buffer_cell $buffer -net $net -buffer_name $name -net_name ${name}_net \
+                -location [list [expr {double($x) / $dbu}] $buffer_y]]
+    set_dont_touch [list $cell [get_nets -of_objects $pin]]
+    incr buffered
+  }
+}
+puts "Buffered $buffered macro outputs next to the macros"
+if {$buffered == 0} {
+  error "no macro output buffered"
 }
