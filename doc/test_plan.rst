@@ -330,8 +330,12 @@ bit again. Before the windows run, the site table is checked in both
 simulators (``upset_sites``) and the outcome rules below are checked on
 made-up words (``upset_outcomes``).
 
-Every word of a window is judged against the reference model. A word with any
-flag set or with bad parity is flagged. A word that matches no pending road by
+Every word of a window is judged against the reference model. A word whose
+fields other than the flags and parity equal the model's word counts as correct,
+also when it carries the corrected flag of a vote, because the requirements
+judge the decision that a road ends with. Such a word with loss or
+config_error set, any other word with a flag and a word with bad parity count
+as flagged. A word that matches no pending road by
 crossing and road (for example a repeated word of an earlier road) stands for
 the road left without a word. A window that is not correct is followed by
 1,000 cycles of probe traffic, and by a reset and a new configuration when the
@@ -345,7 +349,7 @@ best to worst, are given in the following table.
 ===========  =================================================================
 Outcome      Condition
 ===========  =================================================================
-correct      every road gave its expected word, with no flag
+correct      every road gave its expected word, with no flag but corrected
 flagged      every road gave its word or a flagged word in its place, and at
              least one word carried a flag
 missing      a road gave no word and no word came in its place
@@ -370,6 +374,30 @@ The report (``report.txt`` in the output folder) gives the outcomes per unit
 and lists every upset that did not end correct with its site, its words and
 the design messages of its window. A silent upset whose unflagged word matched
 no pending road is marked as such.
+
+The full campaign of this tree (``make upsets``) gave the figures of the
+following table. No upset left a road without a word or hung the block, no
+silent word flipped a decision or matched no pending road, and every probe
+after a bad window was clean.
+
+======================================  ============  ============
+Figure                                  Barrel        End-cap
+======================================  ============  ============
+upsets                                  5,000         5,000
+correct                                 99.96%        99.84%
+flagged                                 1             6
+silent                                  1 (0.02%)     2 (0.04%)
+======================================  ============  ============
+
+The three silent upsets hit the straws (``emit_straw_q``) and the step of the
+window bounds (``emit_step_q``) that the road builder holds for the window
+compare of its write-out. Each word came out with one hit less and no flag.
+These registers have no protection (architecture, section 2.2), and the test
+``straw_window_upset`` drives such upsets on purpose and is listed as known.
+The flagged upsets hit the parameter error bit of a MAC array's multiply stage
+(``mul_param_error_q``, three upsets, the road aborted with param_error) and
+the entry valid of an ingest layer (``entry_valid_q``, four upsets in the
+end-cap build, the next word carrying the loss flag).
 
 2. Cover points
 ===============
@@ -1094,11 +1122,10 @@ tests are most of the CPU time, so they run eight at once and fill the machine
 after the other targets have ended. No target is dropped to meet the half hour.
 
 The full campaign of ``make upsets`` (5,000 upsets per build) stays outside CI.
-On this tree ``make upsets-short`` (500 upsets per build) took 1,509 s with 5
-jobs on a machine shared with a layout, so the full campaign needs about four
-hours with 5 jobs. Each window now also waits for the scrubber to repair the
-parameter words, which about doubles the simulated cycles of a window that
-hit a parameter word.
+On this tree it took 1,691 s with 6 jobs and 24 chunks per build
+(``UPSET_JOBS=6 UPSET_CHUNKS=24``), on a machine shared with two layouts. Each
+window also waits for the scrubber to repair the parameter words, which about
+doubles the simulated cycles of a window that hit a parameter word.
 
 6. Known failures and limits
 ============================
