@@ -120,7 +120,7 @@ plan (section 3), which also lists the cover points.
 `make upsets` runs the single-bit upset campaign. The flip-flop and latch bits
 are taken from the RTL at every run with Yosys and slang, and the site table is
 checked in both simulators before the campaign runs on the event-driven
-simulator in `UPSET_CHUNKS` chunks per build, `JOBS` at a time. Every upset is
+simulator in `UPSET_CHUNKS` chunks per build, `UPSET_JOBS` at a time. Every upset is
 forced from the testbench under traffic and judged against the reference model.
 Every flop and latch bit is drawn, and the test plan (section 1.5) gives the
 outcomes and the two criteria, which judge `make upsets-short` as well. The
@@ -177,11 +177,11 @@ of this tree ran once per build on a loaded machine.
 | Routed setup slack slow / fast, hold slack slow / fast | -0.297 / +4.952 ns, +0.329 / +0.139 ns | -0.372 / +4.896 ns, +0.372 / +0.168 ns | >= 0 | `make pnr` |
 | Routed pins over the maximum slew, over the maximum capacitance | 150, 1 | 99, 0 | 0, 0 | `make pnr` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed | pass | `make gls-BUILD` |
-| Top-level tests, both builds, event-driven simulator | 187 listed, 185 passed, 2 known (`root_gate_upset`) | | | `make tests` |
+| Top-level tests, both builds, event-driven simulator | 189 listed, 185 passed on the tree before `straw_window_upset`, 4 known (`root_gate_upset`, `straw_window_upset`) | | | `make tests` |
 | Line and branch coverage of `rtl/`, cover points hit over both builds | 97.6%, 90.8%, 29 of 29 | 97.1%, 90.7% | 90%, 90%, 29 of 29 | `make coverage` (test plan, section 3.2) |
 | Formal proofs (unbounded) | 12 of 12 pass | | all | `make formal` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
-| Of 500 single-bit upsets per build, ending correct, and with a silent wrong word | 99.80%, 0.00% | 99.40%, 0.00% | 99%, at most 0.2% | `make upsets-short` |
+| Of 5,000 single-bit upsets per build, ending correct, and with a silent wrong word | 99.96%, 0.02% (1) | 99.84%, 0.04% (2) | 99%, at most 0.2% | `make upsets` |
 | Energy per 32-hit road, back to back, synthesized netlist, typical / slow corner (before the protection change and the second data root) | 116.5 / 93.3 nJ | 122.8 / 98.7 nJ | 50 nJ (barrel, routed) | `make power` |
 | Idle power, synthesized netlist, typical corner, steady / random hit lines (same tree) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
 | MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
@@ -230,9 +230,26 @@ of this tree ran once per build on a loaded machine.
   of that edge, so a counter such as CANDIDATES ends one short without a flag
   (`root_gate_upset`, listed as known). A lost edge needs an upset of the
   root's latch that holds it closed across a rising edge.
-- The full upset campaign (`make upsets`, 5,000 per build) was not run on this
-  tree. It takes about four hours with 5 jobs (test plan, section 5.4). The
-  short campaign meets both criteria (table above).
+- Single upsets of the straws and window bounds that the road builder holds for
+  the window compare of its write-out change a road's word without a flag. The
+  full campaign (`make upsets`) found one such word in the barrel build and two
+  in the end-cap build, each with one hit less, within the limit of 0.2%. The
+  test `straw_window_upset` flips such bits on purpose and is listed as known,
+  and with a bit of a bound or of the step it also shows a word below MIN_HITS
+  and a flipped decision. These registers have no protection (architecture,
+  section 2.2).
+- Of the flagged upsets of the campaign, the parameter error bit of a MAC
+  array's multiply stage (`mul_param_error_q`) aborts the road with param_error
+  in one datapath copy, and the entry valid of an ingest layer (`entry_valid_q`)
+  adds a phantom entry, after which the next word carries the loss flag. Every
+  draw of these bits ended flagged (3 and 4 draws).
+- The campaign resets the block only at the start of a chunk and after a probe
+  that is not clean, so a masked upset of a TMR copy that loads only on a write
+  or the refresh can stay until the refresh, up to about 12 windows later. No
+  non-correct upset of this run followed such an upset on its own road. The
+  chunk simulations' exit status is not read (their result lines and end line
+  are), and only 12 of the 64 roads are configured, so most upsets of the road
+  table hit entries that no traffic uses.
 - The decision is compared against THRESHOLD once, after the vote, in logic
   that has no second copy, so a transient in that compare is not detected.
 - A lost data-root edge of the road builder discards every event it holds and
