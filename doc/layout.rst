@@ -18,16 +18,29 @@ unattended and outside CI.
 ============
 
 The die is sized for a core utilization of 50% and a placement density of
-0.62. The two SRAM macros of the candidate pool are placed by the macro placer
-with a halo of 40 um, and the placement rows are cut 40 um short of every
-macro edge, so no standard cell, fill cell or rail lies in the halo. The macros
+0.62. The two SRAM macros of the candidate pool are placed side by side at the
+foot of the core, 100 um apart, with their pins on the upper edge facing the
+core (``pnr/macro_place.tcl``). The macro placer had stacked them with their
+pin edges facing each other, so the pins of one lay in the halo of the other.
+Each macro has a halo of 40 um, and the placement rows are cut 40 um short of
+every macro edge, so no standard cell, fill cell or rail lies in the halo. The macros
 bring VDD!, VDDARRAY! and VSS! up on Metal4. A grid of Metal5 stripes (2 um
 wide at a 20 um pitch) over each macro joins them to the core grid on
 TopMetal1. The kit has no tap or end cap cell.
 
+After global placement, every tied input of the macros is cut from its
+constant tree and given a tie cell of its own, and every read output with a
+load drives one buffer (``sg13g2_buf_4``) that alone drives the net beyond. Both
+sit 45 um from the pin, just outside the halo, and are kept from later repairs
+(``pnr/macro_pins.tcl``). Synthesis drives the tied pins through trees of
+buffers that timing-driven placement turns into trees of buffers and
+inverters across the die, whose routed slews broke the limits of the macro
+inputs.
+
 The clock tree is built by the flow and runs through the clock-gate cells of
 synthesis. The flow repairs setup and hold timing after the clock tree and
-after global routing, with a hold margin of 0.35 ns, which section 4 explains.
+after global routing, with a setup margin of 0.4 ns and a hold margin of
+0.35 ns, which section 4 explains.
 Decap cells break rule M1.b of the kit's sign-off deck, so the rows are filled
 with fill cells alone.
 
@@ -156,24 +169,46 @@ The DRC count is that of the detailed router. The kit's KLayout deck, LVS and
 an antenna check of the final layout were not run. Both corners use the one
 typical extraction, so the wire delay at the slow corner is not derated.
 
-The layouts of the present tree, with the voted configuration registers, the
-single decision and the lost-edge checks, were made by ``make pnr`` (barrel on
-3 threads, end-cap on 3 threads, on a loaded machine) and gave the figures in
-the following table. Both fail the report. The setup paths end in the scrub
-code register of the parameter store, and every slew and capacitance violation
-lies on pins of the second pool macro, most of them tied.
+The setup margin of 0.4 ns is set for the scrub code register of the
+parameter store (``scrub_code_q``), whose path met timing at the estimates of
+placement and global routing and missed it by 0.297 ns (barrel) and 0.372 ns
+(end-cap) in the routed layouts of the tree before the macro hooks.
+
+The layouts of the present tree were made by the flow of ``make pnr`` on 2
+threads per build, the two builds side by side on a machine shared with CI. The
+flow was resumed from macro placement after the last change of the macro
+scripts, and the sign-off timing and ``pnr/report.py`` then ran as the target
+runs them. They pass every
+check of the report and give the figures in the following table.
 
 ================================  ==============  ==============  ==============
 Figure                            Barrel          End-cap         Pass
 ================================  ==============  ==============  ==============
-Max slew violations               150             99              0
-Max capacitance violations        1               0               0
+Max slew violations               0               0               0
+Max capacitance violations        0               0               0
 Worst fanout slack                0               0               >= 0
 Router DRC violations             0               0               0
-Setup slack, slow corner          -0.297 ns       -0.372 ns       >= 0 ns
-Hold slack, slow corner           +0.329 ns       +0.372 ns       >= 0 ns
-Setup slack, fast corner          +4.952 ns       +4.896 ns       >= 0 ns
-Hold slack, fast corner           +0.139 ns       +0.168 ns       >= 0 ns
-Standard cells, fill excluded     445,041         397,343
-Utilization                       58.9%           59.2%
+Nets without wires                0               0               0
+Setup slack, slow corner          +0.744 ns       +0.005 ns       >= 0 ns
+Hold slack, slow corner           +0.168 ns       +0.314 ns       >= 0 ns
+Setup slack, fast corner          +5.236 ns       +5.032 ns       >= 0 ns
+Hold slack, fast corner           +0.191 ns       +0.183 ns       >= 0 ns
+Standard cells, fill excluded     454,051         398,649
+Die area                          10.88 mm2       9.95 mm2
+Utilization                       59.6%           59.4%
+Tied macro pins, own tie cells    508             524
+Macro read outputs buffered       52              52
+TMR copy flops, routed            9,231 of 9,231  9,162 of 9,162  none lost
+Datapath copy flops, per copy     977 / 977       979 / none      as synthesized
+Flow from macro placement on      30 min          28 min
 ================================  ==============  ==============  ==============
+
+The end-cap setup slack at the slow corner is met by 5 ps. The peak memory of
+a stage was 4.1 GB. The layout came in three runs on this tree. With the tie
+cells alone, the slew violations were gone and the barrel layout kept four
+capacitance violations on read outputs of the second macro (up to 0.11 pF
+against 0.064 pF). With the output buffers added and the macros still stacked,
+the buffers of that macro could only be placed beyond the other macro, and the
+barrel layout showed twelve (up to 0.23 pF). The placement of section 1 cleared
+them. The end-cap layout passed in all three runs. No ECO or metal change was
+made, and no script for one is in the tree.

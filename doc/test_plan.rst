@@ -576,16 +576,9 @@ instantiates ``lul_top``.
 -----------
 
 The coverage of this tree was measured by ``make coverage`` inside a run of
-``.ci/run`` in a fresh clone, on a machine shared with a layout and an upset
-campaign. Every run of the list passed and all 29 cover points were hit, but the
-branches of ``rtl/`` reached 89.8% (528 of 588) in the barrel build and 89.7%
-(520 of 580) in the end-cap build, below the target. Most of the branches not
-reached were the reset arms of flops on gated roots, which no run of the list
-reset in mid-traffic, and the lost-edge repairs of the pool and the output
-queue. ``reset_mid_traffic`` and ``leaf_gate_upset`` were therefore run on both
-builds with the same models, by the recipe of ``coverage-tests``, and merged by
-``make coverage-report``. The merged figures are given in the following table,
-and both tests are now in the list.
+``.ci/run`` in a fresh clone with an empty HOME, on a machine shared with two
+layouts. Every run of the list passed and all 29 cover points were hit over
+both builds. The figures are given in the following table.
 
 =======  ==================  ==================
 Build    Lines of ``rtl/``   Branches
@@ -594,10 +587,10 @@ Barrel   97.6% (439 of 450)  90.8% (534 of 588)
 End-cap  97.1% (437 of 450)  90.7% (526 of 580)
 =======  ==================  ==================
 
-The 29 cover points stay hit over both builds.
-
-The target took 4,901 s of wall time and 5,857 s of CPU time in that run. A
-whole ``make coverage`` with the list as it now stands has not been run.
+The target took 2,166 s of wall time and 3,612 s of CPU time in that run. The
+branch figures clear the target by 4 branches in each build. The reset arms of
+flops on gated roots and the lost-edge repairs of the pool and the output queue
+are reached only by ``reset_mid_traffic`` and ``leaf_gate_upset``.
 
 4. Formal proofs
 ================
@@ -1153,10 +1146,6 @@ doubles the simulated cycles of a window that hit a parameter word.
   are added.
 - A test that stops on an error writes no coverage data, so a failed run
   adds nothing to the figures.
-- The coverage run of section 3.2 failed, with the branches of ``rtl/`` at
-  89.96% (barrel) and 89.8% (end-cap) against 90% and five runs of the list
-  failing. With ``upset_param_scrub`` added the data reach the target, which a
-  whole ``make coverage`` has not yet confirmed.
 - CI runs the unit tests and 136 of the 187 top-level runs on the
   event-driven simulator only. ``make units`` and ``make tests-vl`` run them
   under Verilator outside CI.
@@ -1230,67 +1219,42 @@ and not by a count.
 7.2 Results
 -----------
 
-The results of the equivalence proofs are given in the following table. The
-proofs ran with 3 threads at a load average of 50 to 120 on 8 cores.
+The netlist checks of this tree ran on the synthesized netlists and on the
+routed netlists of the layouts in the layout document (section 4), with the
+results of the following table. The proofs ran with 3 threads (against the
+RTL) and 2 threads (routed against synthesized) beside the layouts and CI.
 
 =========================================  ==================  ==================
-Proof                                      Barrel              End-cap
+Check                                      Barrel              End-cap
 =========================================  ==================  ==================
-synthesized netlist against the RTL,       undecided (exit 2)  undecided (exit 2)
-with the control rule, 3600 s budget       after 3589 s        after 3591 s
-synthesized netlist against the RTL,       pass after 2227 s   pass after 2200 s
+synthesized netlist against the RTL,       pass after 427 s    pass after 231 s
 without the control rule, 4800 s budget
-routed netlist against the synthesized     pass after 258 s    pass after 300 s
+routed netlist against the synthesized     pass after 21 s     pass after 22 s
 netlist, flops paired
 routed netlist against the RTL directly    not run             not run
+``throughput`` on the synthesized          passed, 313,143     passed, 157,664
+netlist from x                             roads per s         roads per s
+``upset_tmr`` on the routed netlist        passed              passed
+``upset_param_scrub`` on the routed        passed              passed
+netlist
+``gls_weight_upset`` on the routed         passed, 4 of 6      passed, 3 of 6
+netlist                                    upsets voted        upsets voted
 =========================================  ==================  ==================
 
-The first proof against the RTL ended undecided in both builds at the control
-rule, because ``crc_q[0]`` of the parameter store had no partner in the
-reference. That flop is one of 74 that synthesis keeps inverted. The second
-proof compared 44 outputs, 616 pins of the two RAM macros and the inputs of
-every flop, with the registers free and an x of the RTL allowed any value. Each
-proof was run in the folder of ``equivalence-synth-BUILD`` with its job file, in
-two steps (synthesis, then the checker) rather than as one make call. The paired
-proofs of the routed netlists compared 113,304 points (barrel) and 107,520
-(end-cap). The routed netlists lack 3 and 2 flops of the synthesized ones, which
-nothing reads (in the barrel build ``u_records.g_macro.read_row_q`` and bits 17
-and 33 of ``emit_high_q`` of the road builder). The checker lists them as
-one-sided and they change no output. Every TMR copy flop (4,446 in each build)
-and every flop of both datapath copies is kept in the routed netlists.
-
-The gate-level runs are given in the following table. Every run was four-state
-from x, with the kit's cell models and no timing.
-
-======================  ===========  ===================================================  =========
-Run                     Netlist      Result                                               Time
-======================  ===========  ===================================================  =========
-``throughput`` barrel   synthesized  passed, 313,143 roads per s, control outputs known   9.7 min
-                                     in 343,856 cycles, 160 words, the first after
-                                     175,969 cycles
-``throughput`` end-cap  synthesized  passed, 157,664 roads per s, control outputs known   12.3 min
-                                     in 385,376 cycles, 160 words, the first after
-                                     176,243 cycles
-``upset_tmr`` barrel    synthesized  passed, 15 upsets of TMR copies in 9 roads masked,   38 min
-                                     no flag or count
-``upset_param_scrub``   synthesized  passed, barrel, single-bit error corrected on read,  40 min
-                                     written back by the scrubber, double-bit error
-                                     counted by the scrubber
-``gls_weight_upset``    synthesized  passed, barrel, 5 of 6 upsets reached a compare and  55 min
-                                     were voted with CORRECTED_FIRST, the sixth changed
-                                     no product
-three upset tests       routed       passed, barrel, by ``make gls-upsets-barrel``,       47 min
-                                     the same outcomes as on the synthesized netlist
-``upset_tmr`` end-cap   routed       passed, 15 upsets of TMR copies in 9 roads masked    30 min
-======================  ===========  ===================================================  =========
-
-In both builds the control outputs were unknown before reset and known in
-every cycle after it. The upset runs on the synthesized netlist were started by
-hand with the commands of ``gls-upsets-barrel``, before the routed netlist
-existed. On the routed barrel netlist the three tests ran as one call of the
-target, and the weight upsets reached a compare in the same 5 of 6 roads. An earlier form of ``gls_weight_upset`` that armed the upset at the
-start of the road also passed, with 3 of 6 upsets reaching a compare, because
-the h lanes multiply by zero in the first step.
+The proofs against the RTL compared 44 outputs, 616 pins of the two RAM macros
+and the inputs of every flop, with the registers free and an x of the RTL
+allowed any value. The paired barrel proof compared 126,408 points of the
+routed netlist, which lacks 2 flops of the synthesized one that nothing reads.
+``throughput`` found the control outputs unknown before reset and known after
+it (343,856 cycles barrel, 385,376 end-cap). ``upset_tmr`` masked 16 upsets of
+TMR copies in each build without a flag or count. In ``upset_param_scrub`` the
+single-bit error was corrected on read and written back by the scrubber, and
+the double-bit error was counted by it. In ``gls_weight_upset`` the upsets
+that reached a compare were voted with CORRECTED_FIRST, and the others changed
+no product. Each gate-level run took one to two minutes. On an earlier tree
+the proof against the RTL with the control rule on ended undecided after an
+hour in both builds, at ``crc_q[0]`` of the parameter store, one of 74 flops
+that synthesis keeps inverted, which then has no partner in the reference.
 
 7.3 Limits
 ----------
@@ -1300,8 +1264,7 @@ the h lanes multiply by zero in the first step.
   neither proof, and the reason the rule stayed undecided at ``crc_q[0]`` was
   not found.
 - The routed netlist is proved against the RTL through the synthesized netlist.
-  A direct proof (``equivalence-routed-BUILD``) was not run, because the proof
-  against the RTL takes over half an hour on this machine.
+  A direct proof (``equivalence-routed-BUILD``) was not run.
 - The gate-level runs have no timing. One traffic test per build was run from
   x, so the check of the control outputs covers that test's reset and traffic
   alone.
@@ -1311,7 +1274,4 @@ the h lanes multiply by zero in the first step.
   a test that asks for them.
 - The per-copy parameter decoders are not counted in the netlists, because
   they keep no name of their own.
-- On the routed end-cap netlist only ``upset_tmr`` was run to the end. Its runs
-  of ``upset_param_scrub`` and ``gls_weight_upset`` were stopped to give the
-  barrel runs the machine, and no upset test ran on the synthesized end-cap
-  netlist.
+- No upset test ran on the synthesized netlists of this tree.

@@ -115,7 +115,7 @@ when the line or branch coverage of `rtl/` falls below 90% in either build. The
 figures are read from the summary of `verilator_coverage`. Exclusions are
 coverage pragmas around the assertion sections of `rtl/` and
 `dv/coverage/coverage.vlt`, each with its reason, and are described in the test
-plan (section 3), which also lists the cover points.
+plan (section 3), with the cover points in section 2.
 
 `make upsets` runs the single-bit upset campaign. The flip-flop and latch bits
 are taken from the RTL at every run with Yosys and slang, and the site table is
@@ -131,9 +131,12 @@ report is written to `build/upset/report.txt`.
 the synthesized netlist through the stock flow scripts from one configuration
 (`pnr/config.mk`) and the constraints of synthesis (`syn/lul.sdc`), times the
 routed netlist at both corners (`pnr/signoff.tcl`) and fails on a router DRC
-violation, an unrouted net, a negative slack, a missing figure, a port without
-minimum and maximum delays, a macro without its halo or power grid, or a lost
-TMR or datapath copy (`pnr/report.py`). The results of a build are kept in
+violation, an unrouted net, a negative slack, a slew, capacitance or fanout
+violation, a missing figure, a port without minimum and maximum delays, a macro
+without its halo or power grid, or a lost TMR or datapath copy
+(`pnr/report.py`). Two scripts of the flow place the pool macros
+(`pnr/macro_place.tcl`) and give their tied pins tie cells and their read
+outputs buffers of their own (`pnr/macro_pins.tcl`). The results of a build are kept in
 `build/pnr/BUILD/results/`. `make power-routed-BUILD` repeats the power run on
 the routed netlist of a finished layout. The layout is described in
 `doc/layout.rst`.
@@ -161,7 +164,8 @@ is the tree before the voted configuration registers, the single decision and
 the lost-edge checks. "Before the power changes" is the tree before the root
 gates, the entry registers and the carry-save lane groups. "Before the gating"
 is the tree before the leaf clock gates and the third-review fixes. The layout
-of this tree ran once per build on a loaded machine.
+of this tree is that of the layout document (section 4), resumed from macro
+placement after the last change of the macro scripts.
 
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
@@ -174,10 +178,12 @@ of this tree ran once per build on a loaded machine.
 | Flops and clock gates on the free-running clock | 50, 99 | 50, 90 | | `make synth` |
 | Kept TMR copy flops, flops merged across copies, gates shared by two copies | 9,231 of 9,231, 0, 0 | 9,162 of 9,162, 0, 0 | all, 0, 0 | `make synth` |
 | Routed layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0, 0 | `make pnr` |
-| Routed setup slack slow / fast, hold slack slow / fast | -0.297 / +4.952 ns, +0.329 / +0.139 ns | -0.372 / +4.896 ns, +0.372 / +0.168 ns | >= 0 | `make pnr` |
-| Routed pins over the maximum slew, over the maximum capacitance | 150, 1 | 99, 0 | 0, 0 | `make pnr` |
+| Routed setup slack slow / fast, hold slack slow / fast | +0.744 / +5.236 ns, +0.168 / +0.191 ns | +0.005 / +5.032 ns, +0.314 / +0.183 ns | >= 0 | `make pnr` |
+| Routed pins over the maximum slew, over the maximum capacitance, worst fanout slack | 0, 0, 0 | 0, 0, 0 | 0, 0, >= 0 | `make pnr` |
+| Synthesized netlist equal to the RTL, routed netlist equal to the synthesized one | proved, proved | proved, proved | proved | `make equivalence-BUILD` |
 | `throughput` on the synthesized netlist from unknown values, control outputs known after reset | passed | passed | pass | `make gls-BUILD` |
-| Top-level tests, both builds, event-driven simulator | 189 listed, 185 passed on the tree before `straw_window_upset`, 4 known (`root_gate_upset`, `straw_window_upset`) | | | `make tests` |
+| `upset_tmr`, `upset_param_scrub`, `gls_weight_upset` on the routed netlist | 3 of 3 passed | 3 of 3 passed | pass | `make gls-upsets-BUILD` |
+| Top-level tests, both builds, event-driven simulator | 189 listed, 185 passed, 4 known (`root_gate_upset`, `straw_window_upset`) | | | `make tests` |
 | Line and branch coverage of `rtl/`, cover points hit over both builds | 97.6%, 90.8%, 29 of 29 | 97.1%, 90.7% | 90%, 90%, 29 of 29 | `make coverage` (test plan, section 3.2) |
 | Formal proofs (unbounded) | 12 of 12 pass | | all | `make formal` |
 | Mutants killed or proved equivalent (deliberate test bugs) | 30 of 30 (29 killed, M39 proved equivalent) | | 30 of 30 | `make mutants` |
@@ -186,7 +192,7 @@ of this tree ran once per build on a loaded machine.
 | Idle power, synthesized netlist, typical corner, steady / random hit lines (same tree) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
 | MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
 | Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| `make ci` wall time, 8 cores, and its longest target | 5,268 s (before the protection change), `test` 5,436 s on this tree | | 30 min | `.ci/run` |
+| `make ci` wall time, 8 cores shared with two layouts, and its longest target | 2,532 s, `test` 2,522 s | | 30 min | `make ci` (by `.ci/run`) |
 
 ## Known issues
 
@@ -207,25 +213,14 @@ of this tree ran once per build on a loaded machine.
   Booth rows and carry-save lane groups cut the MAC array from 184.0 pJ to
   142.3 pJ per issue (`make power-unit-mac_array`). The rest of the gap is not
   closed.
-- The layouts of this tree miss timing and the electrical limits (`make pnr`,
-  one run per build). Setup at the slow corner fails by 0.297 ns (barrel) and
-  0.372 ns (end-cap) into the parameter store's scrub code register
-  (`scrub_code_q`), the path that was worst already before this change, now
-  lengthened by the hold buffers of the 0.35 ns hold margin. 150 pins (barrel)
-  and 99 pins (end-cap) of the second pool macro exceed the maximum slew (up to
-  1.40 ns against 0.60 ns), most of them tied pins, and one output of it exceeds
-  the maximum capacitance. The tree before this change laid out with no such
-  violation in either build, so the repair depends on placement. The netlist
-  view of synthesis misses 80 MHz by 0.566 ns (barrel) and 0.282 ns (end-cap),
-  from the parameter store's port register to its bank state and from the voted
-  configuration fields to the ingest's open pointer. The layouts were checked by
-  the router's DRC only, without the kit's KLayout deck, LVS or a derated
-  extraction.
-- Sign-off is partial on this tree. `throughput` passed on both synthesized
-  netlists from unknown values (`make gls-BUILD`). Equivalence and the upsets on
-  the routed netlists were not run on this tree; on the tree before this change
-  the synthesized barrel netlist was proved equal to the RTL with the checker's
-  glitch rule off and the routed one equal to the synthesized one.
+- The end-cap layout meets setup at the slow corner by 5 ps (`make pnr`). The
+  layouts were checked by the router's DRC only, without the kit's KLayout
+  deck, LVS or a derated extraction, and both corners use one typical
+  extraction. The netlist view of synthesis misses 80 MHz by 0.566 ns (barrel)
+  and 0.282 ns (end-cap) on a few endpoints (`make synth`), which the layout's
+  repair closes. The routed netlist is proved equal to the RTL only through the
+  synthesized netlist, with the checker's control rule off (test plan, section
+  7.3).
 - A lost edge of the register file's data root drops the counter increments
   of that edge, so a counter such as CANDIDATES ends one short without a flag
   (`root_gate_upset`, listed as known). A lost edge needs an upset of the
