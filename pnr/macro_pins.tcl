@@ -13,7 +13,7 @@
 # here.
 set tie_cells [dict create 0 {sg13g2_tielo L_LO} 1 {sg13g2_tiehi L_HI}]
 set macro     RM_IHPSG13_2P_256x32_c2_bm_bist
-set tie_gap   45
+set pin_gap   45
 set buffer    sg13g2_buf_4
 
 # Constant of a pin behind buffers and inverters, or none
@@ -57,14 +57,29 @@ proc prune_tree {net} {
   }
 }
 
+# Place in microns gap beyond a macro pin, on the side of its edge
+proc beside_pin {pin gap} {
+  set block    [ord::get_db_block]
+  set dbu      [$block getDbUnitsPerMicron]
+  set instance [$block findInst [get_full_name [get_cells -of_objects $pin]]]
+  set box      [$instance getBBox]
+  set pin_name [lindex [split [get_full_name $pin] /] end]
+  lassign [[$instance findITerm $pin_name] getAvgXY] found x y
+  if {!$found} {
+    error "no shape of macro pin [get_full_name $pin]"
+  }
+  if {$y - [$box yMin] <= [$box yMax] - $y} {
+    set side -1
+  } else {
+    set side 1
+  }
+  return [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu + $side * $gap}]]
+}
+
 # Tie cells at the macro pins
-set block [ord::get_db_block]
-set dbu   [$block getDbUnitsPerMicron]
 set count 0
 set cut   {}
 foreach macro_cell [get_cells -hierarchical -filter "ref_name == $macro"] {
-  set instance [$block findInst [get_full_name $macro_cell]]
-  set box      [$instance getBBox]
   foreach pin [get_pins -of_objects $macro_cell -filter "direction == input"] {
     set value [tied_value $pin]
     if {$value eq ""} {
@@ -80,18 +95,7 @@ foreach macro_cell [get_cells -hierarchical -filter "ref_name == $macro"] {
     make_net ${name}_net
     connect_pin ${name}_net $name/$port
     connect_pin ${name}_net $pin
-
-    set pin_name [lindex [split [get_full_name $pin] /] end]
-    lassign [[$instance findITerm $pin_name] getAvgXY] found x y
-    if {!$found} {
-      error "no shape of macro pin [get_full_name $pin]"
-    }
-    if {$y - [$box yMin] <= [$box yMax] - $y} {
-      set tie_y [expr {double($y) / $dbu - $tie_gap}]
-    } else {
-      set tie_y [expr {double($y) / $dbu + $tie_gap}]
-    }
-    place_inst -name $name -location [list [expr {double($x) / $dbu}] $tie_y]
+    place_inst -name $name -location [beside_pin $pin $pin_gap]
     set_dont_touch [list $name ${name}_net]
     incr count
   }
@@ -110,26 +114,14 @@ if {$count == 0} {
 # that buffer drives the net beyond.
 set buffered 0
 foreach macro_cell [get_cells -hierarchical -filter "ref_name == $macro"] {
-  set instance [$block findInst [get_full_name $macro_cell]]
-  set box      [$instance getBBox]
   foreach pin [get_pins -of_objects $macro_cell -filter "direction == output"] {
     set net [get_nets -of_objects $pin]
     if {$net eq "" || [llength [get_pins -of_objects $net -filter "direction == input"]] == 0} {
       continue
     }
-    set pin_name [lindex [split [get_full_name $pin] /] end]
-    lassign [[$instance findITerm $pin_name] getAvgXY] found x y
-    if {!$found} {
-      error "no shape of macro pin [get_full_name $pin]"
-    }
-    if {$y - [$box yMin] <= [$box yMax] - $y} {
-      set buffer_y [expr {double($y) / $dbu - $tie_gap}]
-    } else {
-      set buffer_y [expr {double($y) / $dbu + $tie_gap}]
-    }
     set name lul_macro_out_$buffered
     set cell [insert_buffer -buffer_cell $buffer -net $net -buffer_name $name -net_name ${name}_net \
-                -location [list [expr {double($x) / $dbu}] $buffer_y]]
+                -location [beside_pin $pin $pin_gap]]
     set_dont_touch [list $cell [get_nets -of_objects $pin]]
     incr buffered
   }
