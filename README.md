@@ -288,7 +288,7 @@ placement after the last change of the macro scripts.
   move (activation unit, final un-rotation multiplexer). A stuck carry-save
   register of a lane group in the end-cap build aborts every road as
   uncorrectable (test `stuck_lane`).
-- The synthesis lint reports about 140 races per build (SV-258) where flops on
+- The synthesis lint reports about 140 races per build (`make elab`) where flops on
   a gated clock read flops of the same edge. The clock gate is black-boxed in
   that lint. With the gate's latch visible it reports none (`tools/README.rst`).
 - A surviving mutant is proved equal to its original with Yosys's equivalence
