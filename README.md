@@ -192,7 +192,7 @@ placement after the last change of the macro scripts.
 | Idle power, synthesized netlist, typical corner, steady / random hit lines (same tree) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
 | MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
 | Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| `make ci` wall time, 8 cores shared with two layouts, and its longest target (tree before the macro scripts of the layout, which CI does not run) | 2,532 s, `test` 2,522 s | | 30 min | `make ci` (by `.ci/run`) |
+| `make ci` wall time, 8 cores, and its longest target | 2,170 s, `test` 2,160 s | | 30 min | `make ci` (by `.ci/run`) |
 
 ## Known issues
 
