@@ -174,12 +174,14 @@ parameter store (``scrub_code_q``), whose path met timing at the estimates of
 placement and global routing and missed it by 0.297 ns (barrel) and 0.372 ns
 (end-cap) in the routed layouts of the tree before the macro hooks.
 
-The layouts of the present tree were made by the flow of ``make pnr`` on 2
-threads per build, the two builds side by side on a machine shared with CI. The
-flow was resumed from macro placement after the last change of the macro
-scripts, and the sign-off timing and ``pnr/report.py`` then ran as the target
-runs them. They pass every
-check of the report and give the figures in the following table.
+The layouts of the present RTL ran with the scripts of ``pnr/`` at commit
+b2eb44c. The flow of ``make pnr`` ran on 2 threads per build, the two builds
+side by side on a machine shared with CI, resumed from macro placement, and the
+sign-off timing and ``pnr/report.py`` then ran as the target runs them. The pin
+script ``pnr/macro_pins.tcl`` was changed after that commit (commit 298fb8f,
+which finds the place beside a macro pin in one procedure), and that change was
+not laid out. The layouts pass every check of the report and give the figures
+in the following table.
 
 ================================  ==============  ==============  ==============
 Figure                            Barrel          End-cap         Pass
@@ -204,11 +206,5 @@ Flow from macro placement on      30 min          28 min
 ================================  ==============  ==============  ==============
 
 The end-cap setup slack at the slow corner is met by 5 ps. The peak memory of
-a stage was 4.1 GB. The layout came in three runs on this tree. With the tie
-cells alone, the slew violations were gone and the barrel layout kept four
-capacitance violations on read outputs of the second macro (up to 0.11 pF
-against 0.064 pF). With the output buffers added and the macros still stacked,
-the buffers of that macro could only be placed beyond the other macro, and the
-barrel layout showed twelve (up to 0.23 pF). The placement of section 1 cleared
-them. The end-cap layout passed in all three runs. No ECO or metal change was
-made, and no script for one is in the tree.
+a stage was 4.1 GB. No ECO or metal change was made, and no script for one is
+in the tree.

@@ -163,9 +163,11 @@ tree except where a row names an earlier tree. "Before the protection change"
 is the tree before the voted configuration registers, the single decision and
 the lost-edge checks. "Before the power changes" is the tree before the root
 gates, the entry registers and the carry-save lane groups. "Before the gating"
-is the tree before the leaf clock gates and the third-review fixes. The layout
-of this tree is that of the layout document (section 4), resumed from macro
-placement after the last change of the macro scripts.
+is the tree before the leaf clock gates and the third-review fixes. The routed
+rows come from the layouts of the layout document (section 4), which ran with
+the scripts of `pnr/` at commit b2eb44c on the RTL of this tree. The later
+change of the pin script `pnr/macro_pins.tcl` (commit 298fb8f) was not laid
+out.
 
 | Figure | Barrel | End-cap | Target | Make target |
 |---|---|---|---|---|
