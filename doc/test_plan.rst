@@ -575,10 +575,10 @@ instantiates ``lul_top``.
 3.2 Results
 -----------
 
-The coverage of this tree was measured by ``make coverage`` inside a run of
-``.ci/run`` in a fresh clone with an empty HOME, on a machine shared with two
-layouts. Every run of the list passed and all 29 cover points were hit over
-both builds. The figures are given in the following table.
+The coverage of this tree was measured by ``make coverage`` inside the run of
+``.ci/run`` of section 5.4, which also gives its time. Every run of the list
+passed and all 29 cover points were hit over both builds. The figures are given
+in the following table.
 
 =======  ==================  ==================
 Build    Lines of ``rtl/``   Branches
@@ -587,8 +587,7 @@ Barrel   97.6% (439 of 450)  90.8% (534 of 588)
 End-cap  97.1% (437 of 450)  90.7% (526 of 580)
 =======  ==================  ==================
 
-The target took 2,166 s of wall time and 3,612 s of CPU time in that run. The
-branch figures clear the target by 4 branches in each build. The reset arms of
+The branch figures clear the target by 4 branches in each build. The reset arms of
 flops on gated roots and the lost-edge repairs of the pool and the output queue
 are reached only by ``reset_mid_traffic`` and ``leaf_gate_upset``.
 
@@ -1096,18 +1095,23 @@ A large part of a top-level test is the bring-up before the first road. In
 5.4 Times
 ---------
 
-``.ci/run`` was run in a fresh clone with an empty HOME on a machine with 8
-cores and no other work. All six targets passed. The wall and CPU time of each
-target, as ``make ci`` prints them, are given in the following table.
+``.ci/run`` ran in a fresh clone of commit 88a4cee with an empty HOME, on a
+machine with 8 cores (Intel Xeon at 2.00 GHz) and no other work. The commits
+after it change documents only. All six targets passed. The wall and CPU time
+of each target, as ``make ci`` prints them, are given in the following table.
+The whole run is the time of ``.ci/run``, with the Python environment.
 
 =============  ===========  ===========  ==============================================
 Target         Wall time    CPU time     Most of the time
 =============  ===========  ===========  ==============================================
-``test``       5,226 s      19,815 s     179 top-level runs and the accuracy run
-``coverage``   4,625 s      not kept     the coverage models and the runs of the list
-``formal``     2,129 s      not kept     12 proofs
-``mutants``    2,187 s      not kept     30 mutant runs
-whole run      5,268 s      466 min      the targets run side by side
+``lint``       65 s         48 s         Verilator and slang, both builds
+``elab``       6 s          6 s          the synthesis lint, both builds
+``test``       3,952 s      19,344 s     unit tests, 189 top-level runs, the model
+                                         cross-check and the accuracy run
+``coverage``   3,547 s      5,577 s      the coverage models and the runs of the list
+``formal``     1,438 s      1,365 s      12 proofs
+``mutants``    1,593 s      1,235 s      30 mutant runs
+whole run      3,977 s      460 min      the targets run side by side
 =============  ===========  ===========  ==============================================
 
 The run misses the half hour of the requirements. The event-driven top-level

@@ -194,7 +194,7 @@ out.
 | Idle power, synthesized netlist, typical corner, steady / random hit lines (same tree) | 0.812 / 0.831 mW | - / 0.836 mW | 0.4 mW (routed) | `make power-barrel`, `make power` |
 | MAC array alone, per issue, synthesized, typical corner: carry-save lane groups / former product registers | 142.3 / 184.0 pJ | | | `make power-unit-mac_array` |
 | Energy per road and idle power, routed netlist (before the power changes) | 272.4 nJ, 21.84 mW | 354.4 nJ, 23.27 mW | 50 nJ (barrel), 0.4 mW | `make power-routed` |
-| `make ci` wall time, 8 cores, and its longest target | 2,170 s, `test` 2,160 s | | 30 min | `make ci` (by `.ci/run`) |
+| `make ci` wall time, 8 cores, and the time of each target | test plan, section 5.4 | | 30 min | `make ci` (by `.ci/run`) |
 
 ## Known issues
 
@@ -255,8 +255,7 @@ out.
   gives such a flagged abort without a lost edge. A header repair of the pool
   that itself loses its edge after a new candidate started writes the wrong
   entry (two upsets).
-- `make ci` misses the half hour of the requirements (wall time in the table
-  above). The time of each target is in the test plan (section 5.4).
+- `make ci` misses the half hour of the requirements (test plan, section 5.4).
 - CI runs the unit tests and most top-level tests on the event-driven
   simulator only; `make units` and `make tests-vl` run them under Verilator
   outside CI and were not run in full on this tree. The test `single_flop_gates`
