@@ -626,9 +626,10 @@ which is also the depth of their base case.
 
 The properties of each proof are listed in the following table. The times are
 the CPU time of the prover, which ``run.sh`` prints, with the clock time in
-parentheses. They were measured in the ``formal`` target of one run of
-``.ci/run``, beside the other CI targets on the 8-core machine under a load
-average of about 35. The twelve proofs took 25 minutes of CPU time together.
+parentheses. They were measured in the ``formal`` target of the run of
+``.ci/run`` of section 5.4, beside the other CI targets on the 8-core machine,
+whose load average read between 20 and 27 during the run. The twelve proofs
+took 23 minutes of CPU time together.
 
 .. list-table::
    :header-rows: 1
@@ -647,7 +648,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        A second copy may be hit once the first is clean again.
      - smtbmc yices
      - k = 20
-     - 1 s (4 s)
+     - 1 s (2 s)
    * - ``fifo``
      - ``lul_fifo`` at depth 4: count equals accepted pushes less pops and
        never exceeds the depth, ``full_o`` and ``empty_o`` follow the count,
@@ -655,7 +656,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        is lost or duplicated.
      - abc pdr
      - unbounded
-     - 9 s (22 s)
+     - 10 s (17 s)
    * - ``ingest_layer``
      - The elastic FIFO of ``lul_ingest_layer`` at depth 4: the entry
        register holds each presented hit whole for the next cycle, a hit is
@@ -667,7 +668,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        on ``hit_o``.
      - smtbmc bitwuzla
      - k = 3
-     - 11 s (28 s)
+     - 10 s (15 s)
    * - ``candidate_queue``
      - ``lul_candidate_queue`` at 8 entries: the busy entries are exactly the
        candidate being filled, the waiting ones and the ones popped and not yet
@@ -681,7 +682,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        because the induction closes far sooner with it).
      - smtbmc bitwuzla
      - k = 3
-     - 101 s (432 s)
+     - 63 s (204 s)
    * - ``fault_manager``, ``fault_manager_endcap``
      - ``lul_fault_manager`` in each build at full size: when the two first
        results (A1 and B1, or P1 and P2) differ in any bit, the verdict
@@ -698,7 +699,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        freely, is tracked).
      - smtbmc yices
      - k = 2
-     - 474 s (2,103 s), 59 s (271 s)
+     - 441 s (1,418 s), 68 s (225 s)
    * - ``sequencer_port``, ``sequencer_port_endcap``
      - ``lul_sequencer`` with both slots in each build, the output port
        stalled at will: a retire on show stays, unchanged, until it is taken
@@ -711,7 +712,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        and releases.
      - abc pdr
      - unbounded
-     - 65 s (309 s), 103 s (457 s)
+     - 70 s (238 s), 83 s (287 s)
    * - ``sequencer_bound``, ``sequencer_bound_endcap``
      - ``lul_sequencer`` in each build, a lone road (the pool offers a
        candidate only while both slots are free), the output port ready: a
@@ -723,7 +724,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 109 s (488 s), 271 s (1,250 s)
+     - 78 s (266 s), 264 s (860 s)
    * - ``sequencer_retire``, ``sequencer_retire_endcap``
      - ``lul_sequencer`` with both slots loading in each build, the output
        port stalled at will: a slot's retire is on the port whenever the
@@ -732,7 +733,7 @@ average of about 35. The twelve proofs took 25 minutes of CPU time together.
        ``sequencer_port`` hold here too.
      - abc pdr
      - unbounded
-     - 106 s (492 s), 191 s (883 s)
+     - 80 s (280 s), 190 s (566 s)
 
 4.3 Retire bound of the sequencer
 ---------------------------------
