@@ -223,10 +223,10 @@ P-5      Sign-magnitude weight storage cannot hold -128. A weight of     high   
 On this tree ``idle_first_hit``, ``entry_timing``, ``unit-ingest`` and
 ``weight_min`` pass in both builds (``make tests``, ``make unit-ingest``) and
 ``make model`` passes its set with -128. The runs named for P-3 and P-4 need a
-power run on the routed netlist of this tree, which was not made. On the synthesized netlist
-(``make power``) the barrel build takes 116.5 nJ per road and the unit split
-misses the budget in every unit but the ingest and the top level, so P-4 stays
-open as a miss listed in the README.
+power run on the routed netlist of this tree, which was not made. On the
+synthesized netlist (``make power``) the barrel build takes 116.5 nJ per road
+and the unit split misses the budget in every unit but the ingest and the top
+level, so P-4 stays open as a miss listed in the README.
 
 The reviewer also noted that every legal SCRUB value sweeps both banks within
 0.37 ms, and that longer scrub and refresh intervals widen the window for a

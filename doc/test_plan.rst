@@ -587,9 +587,10 @@ Barrel   97.6% (439 of 450)  90.8% (534 of 588)
 End-cap  97.1% (437 of 450)  90.7% (526 of 580)
 =======  ==================  ==================
 
-The branch figures clear the target by 4 branches in each build. The reset arms of
-flops on gated roots and the lost-edge repairs of the pool and the output queue
-are reached only by ``reset_mid_traffic`` and ``leaf_gate_upset``.
+The branch figures clear the target by 4 branches in each build. The reset
+arms of flops on gated roots and the lost-edge repairs of the pool and the
+output queue are reached only by ``reset_mid_traffic`` and
+``leaf_gate_upset``.
 
 4. Formal proofs
 ================
